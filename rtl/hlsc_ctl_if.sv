@@ -11,18 +11,21 @@ interface hlsc_ctl_if;
   logic             rb_done;       // one cycle: both cores running after a rollback
   logic [15:0]      rb_cycles;     // duration of the last rollback
   logic             fence_stall;   // the lead fence holds the lead this cycle
+  logic             replay;        // a replay runs
   // LEAD PORT TO REGISTERS
   logic             port_stall;    // a lead request waits on the subsystem this cycle
+  logic [7:0]       port_reads;    // lead reads accepted since reset or the last flush, wrapping
   // INTERRUPT SYNCHRONIZER AND REGISTERS
   logic             evt_valid;     // one cycle: an event was logged
   hlsc_evt_t        evt;
   logic             werr_line;     // bus-error interrupt line to both cores
 
   modport regs(output resync_req, input resync_ack, input rb_active, input rs_active,
-               input rb_done, input rb_cycles, input fence_stall, input port_stall,
+               input rb_done, input rb_cycles, input fence_stall, input replay, input port_stall,
                input evt_valid, input evt, output werr_line);
   modport rcv(input resync_req, output resync_ack, output rb_active, output rs_active,
-              output rb_done, output rb_cycles, output fence_stall);
-  modport port(output port_stall);
+              output rb_done, output rb_cycles, output fence_stall, output replay,
+              input port_reads);
+  modport port(output port_stall, output port_reads);
   modport irq(output evt_valid, output evt, input werr_line);
 endinterface

@@ -588,6 +588,7 @@ module hlsc_top
       .fm         (fm_bus),
       .ctl        (ctl_bus),
       .verify     (verify_bus),
+      .lead_rec   (lead_rec),
       .werr       (werr_bus),
       .fault_irq  (fault_irq)
   );
