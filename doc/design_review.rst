@@ -1,0 +1,179 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases through it and
+recomputing its budgets. Every finding below was fixed in the architecture, and the
+interface specification describes the fixed behaviour. DR-14 to DR-18 come from a second
+review of the amended plan. The last column follows the tests as they land.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 16 8
+
+   * - ID
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - DR-1
+     - A change from split to lockstep halts the cores one cycle after the lead retires a
+       store. The write is still on its way to the bus and is dropped, although the loaded
+       state already contains the store. A latency change in lockstep loses up to 128
+       retired, unverified stores the same way.
+     - high, data loss
+     - A resync drains. The lead fence closes, every retired store is written and
+       released, and in lockstep every retired record is verified before the halt. Writes
+       are dropped only in a rollback.
+     - ``test_resync_stores_in_flight``
+     - planned
+   * - DR-2
+     - A side-effecting read waits behind a held side-effecting store when a fault halts the
+       cores. The halt answers it locally, that answer fills its load entry, and after the
+       rollback the re-executed read matches the entry. Both cores then use a cell reading
+       that the device never gave.
+     - high, silent corruption
+     - The retained log is cut at the first read that was never sent. A read that was sent
+       is kept and filled by its real response.
+     - ``test_rollback_se_read_waiting``
+     - planned
+   * - DR-3
+     - The NMI stays presented until its trap record is verified, so the lead enters the
+       NMI handler again at later boundaries and overwrites mepc. The trailing core copies
+       the same path, so nothing is detected.
+     - high, lost context
+     - A presented latch clears when the lead's NMI trap record reaches ``trace_in``. The
+       event log holds the retained copy.
+     - ``test_nmi_once`` at L = 8 and L = 256
+     - planned
+   * - DR-4
+     - Holding the trailing fence at S until trap record S + 1 arrives forbids that record.
+       Releasing the fence with the line still high lets the trailing core take the NMI a
+       second time at S + 2.
+     - high, false fault on every interrupt
+     - Three-step delivery. The fence holds at S and the line rises, then the fence opens
+       to exactly S + 1, and the line drops when record S + 1 arrives.
+     - ``test_irq_delivery_stalls``
+     - planned
+   * - DR-5
+     - At L = 8 a 16-register save retires two stores a cycle, but the port takes one write
+       a cycle. The fourteenth write reaches the buffer after its deadline and was flagged
+       as a lead-bus fault.
+     - high, false fault
+     - A missing write holds verification. A lead-bus fault is raised only for a differing
+       write, or after a timeout counted in cycles with room. The lead fence closes on
+       shim occupancy.
+     - ``test_store_burst_l8``
+     - planned
+   * - DR-6
+     - With slow write responses the release queue fills and verified stores stay among the
+       held entries. A rollback then discards them, although the shadow has applied them.
+     - high, data loss
+     - One circular store buffer with release, verified and tail pointers. A rollback cuts
+       only at the verified pointer, and verified stores always drain.
+     - ``test_rollback_sb_full_werr``
+     - planned
+   * - DR-7
+     - The lead reads device register B, takes an interrupt, and its handler reads the
+       read-to-clear status A. After a fault the event queue was emptied and the line, still
+       high, was taken at the first boundary. The lead then read A where the log held B, the
+       replay ended, A was reissued and B was later read twice.
+     - high, device read twice
+     - Events stay in the log until verified and are replayed to the lead at their numbers,
+       with its live lines masked. An early end of the replay presents a dropped NMI again.
+     - ``test_replay_irq_rtc``
+     - planned
+   * - DR-8
+     - A read answered with an error retires as a load-access-fault trap, not as a load, so
+       load entries were freed against the wrong records and one entry leaked per error.
+     - high, wrong data, then a hang
+     - A load-access-fault trap counts as a load-class record and frees one entry.
+     - ``test_read_error_wrap``
+     - planned
+   * - DR-9
+     - At L = 256, 128 store entries hold a store at every fourth commit only if an entry is
+       free again by t + L. Bursts at the same average rate hold the write channel, and
+       random placement exceeds 128 entries about half the time.
+     - medium, acceptance figure at risk
+     - The entry is free by t + L. Stalls are counted at the core, which has a post-commit
+       queue of four. The acceptance test places a store at every fourth commit, and random
+       and bursty placement are measured and reported.
+     - ``test_throughput_l256``
+     - planned
+   * - DR-10
+     - A 16-entry release queue cannot carry one store every two cycles. At a 32-cycle write
+       round trip a released store lives at least 35 cycles, so 16 entries carry 0.46 stores
+       a cycle.
+     - high, acceptance figure missed
+     - 32 more entries for verified stores, in one array of 160.
+     - ``test_write_roundtrip_48``
+     - planned
+   * - DR-11
+     - The load queue needed two writes (allocation and fill) and two reads (replay check and
+       trailing read) a cycle, and a record was about 261 bits, wider than one macro.
+     - medium, not buildable on 1R1W macros
+     - Addresses of reads in flight are kept in flops, and each entry is written once at
+       fill. The replay check has its own read path. Records are packed into 222 bits.
+     - synthesis run mapping the shim banks and the load queue onto 1R1W macros, and
+       ``test_lq_write_once`` (assertion)
+     - planned
+   * - DR-12
+     - A cell-monitor read with 150 cycles still to go at the fault makes the rollback last
+       at least 181 cycles, because the halt waits for it.
+     - high, rollback figure missed
+     - The halt answers open reads at once. The late response fills its retained entry in
+       the background.
+     - ``test_rollback_slow_device``
+     - planned
+   * - DR-13
+     - A cut-off 4 cycles before the deadline and a fence that reacts in 2 cycles leave a
+       3-cycle window at L = 8, so records that are in time are flagged as timing faults.
+     - medium, false fault at a legal setting
+     - A bypass brings the cut-off to one cycle before the deadline, and the trailing fence
+       reacts in one cycle.
+     - ``test_l8_trailing_stalls``
+     - planned
+   * - DR-14
+     - An ordinary read sent before a rollback took a merge snapshot that included a store
+       the rollback then discarded. Its late response, merged with that store, answered the
+       re-executed read.
+     - high, silent corruption
+     - Responses to ordinary reads sent before a rollback are discarded, and the replay
+       reissues every ordinary read with a new merge.
+     - ``test_late_read_after_rollback``
+     - planned
+   * - DR-15
+     - During a replay the lead reaches a WFI that the faulty path never executed, so no
+       event is logged for it. Its live lines are masked, and it sleeps for good.
+     - high, hang
+     - A lead WFI at a number without a logged event ends the replay and unmasks the lines.
+       The end counts as a replay fault unless the WFI is the last record retired before
+       the halt.
+     - ``test_replay_wfi``
+     - planned
+   * - DR-16
+     - A corrupted address on an ordinary load ended the replay, because every read was
+       matched against the log. The side-effecting reads after it were then reissued.
+     - high, device read twice
+     - Only side-effecting reads are matched, in order, against the retained side-effecting
+       reads. Ordinary reads are always reissued and never end the replay.
+     - ``test_replay_addr_mismatch``
+     - planned
+   * - DR-17
+     - The NMI-in-service state was not part of the checkpoint. After a rollback into an NMI
+       handler a core can accept a nested NMI and overwrite mepc.
+     - high, lost context
+     - The checkpoint follows the bit from verified NMI trap and MRET records and loads it
+       with the rest of the state.
+     - ``test_nmi_in_service_rollback``
+     - planned
+   * - DR-18
+     - The interconnect stalls writes, the store buffer fills with verified stores, and the
+       lead's next write finds no room. The hold on its store does not count without room,
+       so a divergence behind it is not flagged while the stall lasts.
+     - high, detection figure missed
+     - The lead fence closes while the free entries do not cover every retired store still
+       to be written, plus 8. Every retired store's write then finds room, and a hold ends
+       or times out.
+     - ``test_write_stall_detection``
+     - planned

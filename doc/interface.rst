@@ -1,0 +1,1601 @@
+Henrietta-LSC interface
+=======================
+
+Henrietta-LSC pairs a lead RV32 core with a trailing checker core of a different
+microarchitecture. Both cores run the same program. Every retirement of either core
+arrives on its commit-trace port and is numbered. The lead copy waits for a programmed
+latency L of 8 to 256 cycles and is then compared with the trailing copy of the same
+number. Only the lead core reaches the interconnect. Its load data is handed to the
+trailing core, and its stores wait in the store buffer until their retirement compares
+equal. A shadow copy of the architectural state follows the verified retirements. On a
+transient fault both cores are halted and loaded with that state, and execution resumes
+from it.
+
+Constants, record types and register offsets are those of the package ``hlsc_pkg``. Sizes
+that are internal to the block are given here only where a port shows them.
+
+Conventions
+-----------
+
+- All ports are synchronous to ``clk`` except ``irq_in`` and ``nmi_in``. "Cycle t" is one
+  period of ``clk``, and a signal's value in cycle t is the value sampled at the rising
+  edge that ends it. A transfer on a valid and ready pair completes in the cycle in which
+  both are high.
+- Sequence numbers are 16 bits and are compared modulo 2^16. Number a is before number b
+  when (b - a) mod 2^16 lies in 1 to 2^15 - 1 (``seq_before``). "At or before" adds a = b
+  (``seq_at_or_before``). "The earlier of" two numbers uses the same order.
+- L is the active latency. ``lead_last`` in cycle c is the number of the youngest record
+  that appeared on the lead commit port before cycle c, and ``trail_last`` the same for the
+  trailing core. Both are 0xFFFF after reset, and the number loaded as SL_SEQ minus one
+  after a state load.
+
+Modes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - mode
+     - CTRL.MODE
+     - behaviour
+   * - split
+     - 0
+     - The cores run independently. Nothing is compared. The trailing core's traffic goes
+       to the interconnect and both cores get the interrupt inputs directly.
+   * - detect-only lockstep
+     - 1
+     - Records are compared and stores are gated. Every fault except a released-write
+       error sets the safe state.
+   * - lockstep with rollback
+     - 2
+     - As detect-only, but a transient fault starts a rollback. This is the reset mode.
+
+The reset latency is 64 cycles.
+
+Ports
+-----
+
+Outputs are driven from flops, except ``apb_prdata``, ``apb_pslverr`` and the ready outputs
+of the two AXI slaves, which can also depend on inputs of the same cycle. Every ready
+output, ``apb_pready`` included, is low while ``rst_n`` is low. The "reset" column gives the
+value an output holds in every cycle in which ``rst_n`` is low.
+
+Clock, reset and status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 10 52
+
+   * - port
+     - dir
+     - width
+     - reset
+     - description
+   * - ``clk``
+     - in
+     - 1
+     -
+     - Core clock, about 333 MHz, shared with both cores and APB.
+   * - ``rst_n``
+     - in
+     - 1
+     -
+     - Synchronous reset, active low, for the whole block.
+   * - ``irq_in``
+     - in
+     - 4
+     -
+     - External interrupt lines, level, asynchronous. Each level must be held for at least
+       two ``clk`` periods.
+   * - ``nmi_in``
+     - in
+     - 1
+     -
+     - Non-maskable interrupt, asynchronous. A rising edge requests one NMI. High and low
+       levels must each last at least two ``clk`` periods.
+   * - ``safe_state``
+     - out
+     - 1
+     - 0
+     - Safe state to the contactor logic. Sticky until reset.
+   * - ``fault_irq``
+     - out
+     - 1
+     - 0
+     - OR of the IRQ_STATUS bits that are enabled in IRQ_ENABLE.
+
+APB4 slave
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 10 52
+
+   * - port
+     - dir
+     - width
+     - reset
+     - description
+   * - ``apb_psel``
+     - in
+     - 1
+     -
+     -
+   * - ``apb_penable``
+     - in
+     - 1
+     -
+     -
+   * - ``apb_pwrite``
+     - in
+     - 1
+     -
+     -
+   * - ``apb_paddr``
+     - in
+     - 12
+     -
+     - Byte address.
+   * - ``apb_pwdata``
+     - in
+     - 32
+     -
+     -
+   * - ``apb_pstrb``
+     - in
+     - 4
+     -
+     - Must be 4'b1111 on a write.
+   * - ``apb_pprot``
+     - in
+     - 3
+     -
+     - Ignored.
+   * - ``apb_prdata``
+     - out
+     - 32
+     - 0
+     - Valid in the access phase of a read. Zero on a write or an error.
+   * - ``apb_pready``
+     - out
+     - 1
+     - 0
+     - High in every cycle outside reset. Transfers take no wait states.
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - 0
+     - Valid in the access phase. See the register section for the cases.
+
+Commit trace
+~~~~~~~~~~~~
+
+Each core has its own copy of these inputs, prefixed ``lead_`` or ``trail_`` (written C
+below). Every field is an array over the two slots, [1:0]. The port has no handshake and
+is sampled in every cycle. Slot 0 holds the older record, and slot 1 may be valid only
+when slot 0 is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``C_cmt_valid``
+     - in
+     - 2
+     - A record retires in this slot.
+   * - ``C_cmt_pc``
+     - in
+     - 2 x 32
+     - PC of the instruction, or mepc on a trap slot.
+   * - ``C_cmt_npc``
+     - in
+     - 2 x 32
+     - Next PC, or the handler address on a trap slot.
+   * - ``C_cmt_insn``
+     - in
+     - 2 x 32
+     - Instruction word. Ignored on a trap slot.
+   * - ``C_cmt_rd_we``
+     - in
+     - 2
+     - A destination register is written.
+   * - ``C_cmt_rd``
+     - in
+     - 2 x 5
+     - Destination index.
+   * - ``C_cmt_rd_val``
+     - in
+     - 2 x 32
+     - Value written to the destination.
+   * - ``C_cmt_st_we``
+     - in
+     - 2
+     - The instruction is a store. Not used by the subsystem (a checker asserts that it
+       equals a store opcode).
+   * - ``C_cmt_st_addr``
+     - in
+     - 2 x 32
+     - Store byte address, as the store will present it on the data port.
+   * - ``C_cmt_st_data``
+     - in
+     - 2 x 32
+     - Store data in its word lanes (the byte at address a sits in lane a[1:0]).
+   * - ``C_cmt_st_strb``
+     - in
+     - 2 x 4
+     - Store byte lanes within the 32-bit word.
+   * - ``C_cmt_csr_we``
+     - in
+     - 2
+     - A CSR is written, including the mstatus change of MRET.
+   * - ``C_cmt_csr_addr``
+     - in
+     - 2 x 12
+     - CSR address.
+   * - ``C_cmt_csr_val``
+     - in
+     - 2 x 32
+     - New CSR value.
+   * - ``C_cmt_trap``
+     - in
+     - 2
+     - The slot is a trap entry (a trap record).
+   * - ``C_cmt_cause``
+     - in
+     - 2 x 32
+     - mcause of a trap slot.
+   * - ``C_cmt_mtval``
+     - in
+     - 2 x 32
+     - mtval of a trap slot.
+   * - ``C_cmt_mstatus``
+     - in
+     - 2 x 32
+     - mstatus after trap entry, on a trap slot.
+
+Fence, halt, state load and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Again one copy per core, prefixed ``lead_`` or ``trail_``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 12 50
+
+   * - port
+     - dir
+     - width
+     - reset
+     - description
+   * - ``C_fence_en``
+     - out
+     - 1
+     - 1
+     - The fence is in force.
+   * - ``C_fence_seq``
+     - out
+     - 16
+     - 0xFFFF
+     - With ``C_fence_en`` high, the core may retire record n only if n is at or before
+       ``C_fence_seq``.
+   * - ``C_halt_req``
+     - out
+     - 1
+     - 0
+     - Halt request, level.
+   * - ``C_halted``
+     - in
+     - 1
+     -
+     - The core has stopped and its data port is idle.
+   * - ``C_sl_valid``
+     - out
+     - 2
+     - 0
+     - State-load entries in this cycle, slot 1 only with slot 0.
+   * - ``C_sl_idx``
+     - out
+     - 2 x 6
+     - 0
+     - State-load index (table below).
+   * - ``C_sl_data``
+     - out
+     - 2 x 32
+     - 0
+     - State-load value.
+   * - ``C_irq``
+     - out
+     - 5
+     - 0
+     - Interrupt lines to the core, level. Lines 3:0 follow ``irq_in``, line 4 is the
+       released-write error interrupt.
+   * - ``C_nmi``
+     - out
+     - 1
+     - 0
+     - NMI to the core, level.
+
+Core-side AXI4 slaves
+~~~~~~~~~~~~~~~~~~~~~
+
+Each core has a 64-bit AXI4 slave, ``s_lead_*`` and ``s_trail_*``, with 4-bit IDs. All AXI4
+signals are present (AW, W, B, AR and R channels, with ``len``, ``size``, ``burst``,
+``lock``, ``cache``, ``prot`` and ``qos``). ``burst``, ``lock``, ``cache``, ``prot`` and
+``qos`` are ignored. Reset values are 0 for every output (valid and ready low).
+
+Interconnect AXI4 master
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m_axi_*`` carries the same signals with 5-bit IDs. ID bit 4 is the source (0 lead, 1
+trailing). Every valid and ready output is low in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - field
+     - value
+   * - lead reads and released stores
+     - ID 5'b00000, ``len`` 0, ``size`` as the lead presented it, ``burst`` INCR,
+       ``lock`` 0, ``cache`` 4'b0000, ``prot`` 3'b001, ``qos`` 0, ``wlast`` 1.
+   * - trailing traffic in split mode
+     - ID {1, the trailing ID}. The other fields are passed on unchanged.
+   * - ``m_axi_rready``, ``m_axi_bready``
+     - High in lockstep. In split mode they can be low while a trailing response waits for
+       the trailing core.
+
+The subsystem never withdraws a transfer it has started on the master, except in reset.
+
+Retirement records
+------------------
+
+``trace_in`` turns each valid slot into one record of type ``hlsc_rec_t`` (222 bits).
+Fields that never occur together share bits, so that the record fits the 256-bit limit of a
+FIFO word.
+
+Classification
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - slot content
+     - kind
+     - notes
+   * - ``C_cmt_trap`` high
+     - TRAP
+     - trap_kind from mcause, see below
+   * - opcode 0000011
+     - LOAD
+     -
+   * - opcode 0100011
+     - STORE
+     -
+   * - opcode 1110011, funct3 not zero
+     - CSR
+     - cnt_rd set when ``is_counter_csr(insn[31:20])`` and rd is not x0
+   * - insn 32'h1050_0073
+     - WFI
+     -
+   * - insn 32'h3020_0073
+     - MRET
+     -
+   * - anything else
+     - OTHER
+     - ALU, branch, jump, fence
+
+On a trap record, trap_kind is EXC when mcause bit 31 is clear, NMI when mcause equals
+32'h8000_0000, and IRQ otherwise. laf is set when trap_kind is EXC and mcause is 5. A
+load-class record is a LOAD record or a trap record with laf set.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 8 24 22 22
+
+   * - field
+     - bits
+     - width
+     - ordinary record
+     - store record
+     - trap record
+   * - seq
+     - 221:206
+     - 16
+     - sequence number
+     - same
+     - same
+   * - ts
+     - 205:190
+     - 16
+     - timestamp
+     - same
+     - same
+   * - kind
+     - 189:187
+     - 3
+     - classification
+     - STORE
+     - TRAP
+   * - trap_kind
+     - 186:185
+     - 2
+     - NONE
+     - NONE
+     - EXC, IRQ or NMI
+   * - cnt_rd
+     - 184
+     - 1
+     - counter-CSR read
+     - 0
+     - 0
+   * - laf
+     - 183
+     - 1
+     - 0
+     - 0
+     - load access fault
+   * - slot
+     - 182
+     - 1
+     - commit slot
+     - same
+     - same
+   * - pc
+     - 181:150
+     - 32
+     - PC
+     - PC
+     - mepc
+   * - insn
+     - 149:118
+     - 32
+     - instruction
+     - instruction
+     - new mstatus
+   * - npc
+     - 117:86
+     - 32
+     - next PC
+     - store data
+     - handler address
+   * - rd
+     - 85:81
+     - 5
+     - destination, 0 if none
+     - 0
+     - 0
+   * - val
+     - 80:49
+     - 32
+     - destination value, 0 if none
+     - store address
+     - mcause
+   * - strb
+     - 48:45
+     - 4
+     - 0
+     - store lanes
+     - 0
+   * - csr_we
+     - 44
+     - 1
+     - CSR written
+     - CSR written
+     - 0
+   * - csr_addr
+     - 43:32
+     - 12
+     - CSR address, 0 if none
+     - same
+     - 0
+   * - csr_val
+     - 31:0
+     - 32
+     - new CSR value, 0 if none
+     - same
+     - mtval
+
+``trace_in`` clears every field the slot does not use, so that stale port values never
+reach the compare. The destination fields are 0 when ``C_cmt_rd_we`` is low or rd is x0.
+The CSR fields are 0 when ``C_cmt_csr_we`` is low. Store-data bytes outside the strobe are
+0. A store's next PC is not recorded, because it is always PC + 4.
+
+Compare
+~~~~~~~
+
+A pair compares equal when kind, trap_kind, laf, pc, insn, npc, rd, val, strb, csr_we,
+csr_addr and csr_val are equal, except that val is left out when the lead record has
+cnt_rd set. seq is equal by construction, and ts and slot are not compared. A compare
+fault reports which groups differ in FF_DIFF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - DIFF bit
+     - bit
+     - fields
+   * - KIND
+     - 0
+     - kind, trap_kind, laf
+   * - PC
+     - 1
+     - pc
+   * - INSN
+     - 2
+     - insn
+   * - NPC
+     - 3
+     - npc
+   * - RD
+     - 4
+     - rd
+   * - VAL
+     - 5
+     - val
+   * - STRB
+     - 6
+     - strb
+   * - CSR
+     - 7
+     - csr_we, csr_addr, csr_val
+
+Reads of mip are compared like any CSR read. The two cores see different interrupt lines,
+so lockstep firmware must not read mip (the tests do not).
+
+Sequence numbers, timestamps and deadlines
+-------------------------------------------
+
+Both cores and both ``trace_in`` units count from 0 after reset, so the first record
+retired after reset is number 0. Slot 0 takes the next number and slot 1 the one after.
+After a state load the next record of each core has the loaded SL_SEQ value. Wraparound
+is ordinary operation.
+
+A 16-bit counter ``now`` runs freely from reset. A record on a commit port in cycle P is
+stamped with ``now`` of cycle P + 1, which is the cycle it spends in ``trace_in``. Every
+comparison of stamps uses the signed 16-bit difference.
+
+For a lead record on the lead port in cycle P, the deadline is D = P + 1 + L. The pair is
+evaluated in cycle D - 1 and the outcome takes effect in cycle D, unless verification is
+held at an older record. Pairs are evaluated in sequence order, at most two per cycle.
+
+Cut-off. A trailing record is on time when it is on the trailing commit port no later than
+cycle P + L - 1, that is L - 1 cycles after its lead record. A record that arrives in the
+last allowed cycle is still seen, because the trailing FIFO passes a record to its head in
+the cycle it leaves ``trace_in``. The trailing core retires a record one cycle after its
+lead record at the earliest (see the fences), so the trailing core has L - 2 cycles of
+slack at every latency.
+
+Outcomes, checked in this order for each record:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - outcome
+     - condition
+   * - timing fault
+     - The trailing record was not on time by the cut-off. This holds even when the pair is
+       evaluated late behind a hold, because the test uses the stamps.
+   * - compare fault
+     - The pair differs in a compared field.
+   * - held
+     - A lead store whose write has not reached the store buffer. Verification stops at
+       this record and resumes when the write arrives. This is not a fault.
+   * - lead-bus fault
+     - A lead store whose write differs from its record (address, strobe, or a byte under
+       the strobe), whose write had an illegal form, or whose write is still missing after
+       WR_TIMEOUT cycles in which the lead write channel could accept a write.
+   * - verified
+     - Otherwise. For a store, the write also matched.
+
+The k-th lead write belongs to the k-th lead STORE record, and the k-th lead read belongs
+to the k-th lead load-class record. A store's record address is compared with AWADDR,
+its strobe with the WSTRB lanes selected by AWADDR bit 2, and its data with the bytes of
+that lane under the strobe.
+
+Verification stops at the first fault. In a pair in which only slot 1 fails, the slot 0
+record is verified (its store is released and the shadow applies it) and the slot 1
+record is not.
+
+Detection. A fault is reported to the fault manager in cycle D, or in the cycle after the
+record is evaluated when a hold delayed it. The port-visible effect (``halt_req`` in
+rollback mode, ``safe_state`` in detect-only mode, IRQ_STATUS.FAULT) follows no later than
+cycle D + 3. The requirement is D + 8. A record that waits behind a held store is
+evaluated when the hold ends, and its figure counts from that cycle. A hold lasts until
+the core's post-commit store queue has written the store, and never longer than
+WR_TIMEOUT cycles with room.
+
+Fences
+------
+
+A core obeys its fence in the same cycle: with ``C_fence_en`` high in cycle c, a record
+retired in cycle c must be numbered at or before ``C_fence_seq`` of cycle c. The fence
+outputs are registered, so a fence computed from the commit ports of cycle c appears in
+cycle c + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - situation
+     - fence_en
+     - fence_seq
+   * - reset
+     - 1
+     - 0xFFFF, which admits nothing
+   * - lead, normal operation
+     - 0
+     - don't care
+   * - lead, shim or store-buffer limit
+     - 1
+     - ``lead_last``
+   * - lead, halt (rollback, resync or safe state) and resync drain
+     - 1
+     - ``lead_last`` at the closing
+   * - lead, replay with a logged event at S still to deliver
+     - 1
+     - the earlier of S (S + 1 in step 2 of its delivery) and any limit above
+   * - trailing, lockstep
+     - 1
+     - the earlier of ``lead_last`` and the hold point of the oldest undelivered event (S,
+       or S + 1 in step 2)
+   * - trailing, halt
+     - 1
+     - ``trail_last`` at the closing
+   * - trailing, split mode
+     - 0
+     - don't care
+
+The lead fence is low from the first cycle after reset. It closes for two limits:
+
+- the lead shim cannot take two records a cycle for the fence's reaction time. The shim
+  holds at most 2L records while verification is not held, so this limit is reached only
+  during a store hold.
+- the store buffer's free entries are fewer than the lead stores retired but not yet
+  written, plus 8. This keeps room for every retired store's write, so a hold on a missing
+  write always ends or times out.
+
+The trailing fence never passes the next undelivered event, because it reacts to the lead
+trap record in the cycle after it appears on the lead port.
+
+Halt and state load
+-------------------
+
+The same protocol serves rollback, resync and the safe state. In cycle h ``C_halt_req``
+rises for both cores together, and both fences close at the cores' last numbers. A core
+stops retiring, writes out its post-commit stores, waits for every response, and raises
+``C_halted``. While ``halt_req`` is high the subsystem behaves as follows:
+
+- In a rollback and in the safe state, every read of either core that is open or
+  presented is answered locally with OKAY and data 0, in order, one beat a cycle, starting
+  no later than h + 2. Every write is accepted, answered OKAY and dropped. A dropped lead
+  write always belongs to an unverified store, because verification waits for the write.
+  Trailing reads are not checked.
+- In a resync, reads presented after h are answered locally in the same way and never
+  sent. Transfers started before h complete normally.
+
+The subsystem never waits for the interconnect during a halt. If a core has not raised
+``C_halted`` by cycle h + 63, a halt-timeout fault is raised in cycle h + 64.
+
+State load starts no later than 3 cycles after the first cycle in which both ``halted``
+inputs are high. It takes exactly 21 consecutive cycles with identical values to both
+cores. In load cycle k (0 to 19), slot 0 carries index 2k + 1 and slot 1 index 2k + 2. In
+cycle 20 only slot 0 is valid, with index 41. ``halt_req`` falls for both cores in the
+cycle after the last load cycle, and the fences are set for the new state in the same
+cycle. In the safe state no state is loaded and ``halt_req`` stays high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - index
+     - value
+   * - 1 to 31
+     - x1 to x31
+   * - 32 to 38
+     - mstatus, mie, mtvec, mscratch, mepc, mcause, mtval
+   * - 39
+     - resume PC
+   * - 40
+     - next sequence number in bits 15:0, upper bits 0
+   * - 41
+     - NMI-in-service in bit 0, upper bits 0
+
+The core lowers ``halted`` within 2 cycles after ``halt_req`` falls and resumes at the
+loaded PC. The subsystem raises ``halt_req`` again only after both ``halted`` inputs are
+low.
+
+Shadow state
+~~~~~~~~~~~~
+
+The shadow applies verified lead records in sequence order, up to two a cycle:
+
+- a register write (x0 ignored, slot 1 wins on the same index). A counter-CSR read applies
+  the lead's value.
+- a CSR write to a key CSR (mstatus, mie, mtvec, mscratch, mepc, mcause, mtval), including
+  the mstatus of MRET.
+- a trap record: mepc from pc, mcause from val, mtval from csr_val, mstatus from insn. An
+  NMI trap record sets NMI-in-service.
+- an MRET record clears NMI-in-service.
+- the resume PC becomes the record's next PC (PC + 4 for a store), and the next sequence
+  number becomes seq + 1.
+
+After reset every shadow entry is 0, except that the resume PC is the PC of lead record 0
+until a record is verified. In split mode the shadow applies every lead record as it
+retires.
+
+Interrupts
+----------
+
+Lead presentation
+~~~~~~~~~~~~~~~~~
+
+``irq_in`` passes a two-flop synchronizer. A change reaches ``lead_irq`` within 4 cycles
+when nothing masks it. Line 4 is IRQ_STATUS.WERR, which reaches ``lead_irq[4]`` within 2
+cycles of being set. In lockstep, lines 4:0 are masked towards the lead while the event
+log holds 6 or more of its 8 entries, and while a replay runs.
+
+A synchronized rising edge of ``nmi_in`` sets the presented NMI latch, which drives
+``lead_nmi`` under the same masks. The latch clears when the lead's NMI trap record
+appears on the lead port, so ``lead_nmi`` is low from the next cycle and the lead takes
+each NMI once. Further edges while the latch is set are merged into it. An edge while the lead
+is in its NMI handler sets the latch again, and the lead takes that NMI after its MRET.
+
+Event log
+~~~~~~~~~
+
+In lockstep an 8-entry log records where the lead took each interrupt or woke from WFI:
+
+- IRQ event at S when the lead retires an IRQ trap record numbered S + 1. The line is the
+  one whose IRQ_CAUSE code equals mcause[4:0] (codes 3, 7, 11, 16 and 17 for lines 0 to 4).
+  A cause outside the table logs no line.
+- NMI event at S when the lead retires an NMI trap record numbered S + 1.
+- wake event at S when a lead WFI numbered S is followed by a record S + 1 that is not an
+  IRQ or NMI trap. Its lines are the OR of ``lead_irq`` from the cycle of the WFI record to
+  the cycle of record S + 1.
+
+An entry leaves the log when lead record S + 1 is verified. LAST_EVENT shows the most
+recent entry logged.
+
+Three-step delivery
+~~~~~~~~~~~~~~~~~~~~
+
+An event at S is delivered to the trailing core, and during a replay to the lead, in three
+steps:
+
+1. The fence holds at S. Let u be the cycle in which the core retired S (or, when it
+   resumed from a state load right after S, the cycle in which ``halt_req`` fell), and e
+   the cycle in which the lead record S + 1 that created the event appeared on the lead
+   port. In cycle max(u, e) + 1 the recorded lines, or the NMI, are driven on the core's
+   inputs.
+2. One cycle later the fence opens to exactly S + 1, so the core can retire one record,
+   which must be the trap record (for a wake, the record after the WFI).
+3. In the cycle after record S + 1 appears on the core's port, the line drops and the
+   fence follows its normal rule again, up to the next event.
+
+The delivered record is compared with the lead's like any other, so a trailing core that
+does not take the interrupt at S + 1 gives a compare fault. Events are delivered one at a
+time in log order. An example at L = 16, with an IRQ on line 2 taken by the lead at
+S = 100:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 16 16 12 26
+
+   * - cycle
+     - lead port
+     - trailing port
+     - trail_fence_seq
+     - trail_irq[2]
+     - note
+   * - 10
+     - 99, 100
+     -
+     - 98
+     - 0
+     -
+   * - 11
+     -
+     -
+     - 100
+     - 0
+     - fence follows the lead
+   * - 12
+     - 101 (IRQ trap)
+     -
+     - 100
+     - 0
+     - e = 12
+   * - 13
+     - 102, 103
+     -
+     - 100
+     - 0
+     - fence holds at S
+   * - 14
+     -
+     - 98
+     - 100
+     - 0
+     -
+   * - 15
+     -
+     - 99, 100
+     - 100
+     - 0
+     - u = 15
+   * - 16
+     -
+     -
+     - 100
+     - 1
+     - step 1
+   * - 17
+     -
+     -
+     - 101
+     - 1
+     - step 2
+   * - 18
+     -
+     - 101 (IRQ trap)
+     - 101
+     - 1
+     - trailing core takes it
+   * - 19
+     -
+     -
+     - 103
+     - 0
+     - step 3
+
+Lead record 101 has D = 12 + 1 + 16 = 29, so trailing record 101 was due by cycle 27.
+
+Wake events rely on level interrupts that stay asserted until software clears them. A line
+that drops by itself between the lead's wake and its next boundary can make the trailing
+core trap where the lead did not, which is detected as a compare fault.
+
+Split mode
+~~~~~~~~~~
+
+Both cores get the synchronized lines unmasked. Each core has its own NMI latch, set by a
+synchronized rising edge and cleared by that core's NMI trap record. Nothing is logged and
+no event is delivered.
+
+Data ports
+----------
+
+Rules for both cores
+~~~~~~~~~~~~~~~~~~~~
+
+- A core presents its data accesses in program order.
+- A store reaches the port after it retires, through a post-commit queue of four entries.
+- A load is presented only when the core will retire it. Its record must be admitted by the
+  fence in that cycle, and once its read is accepted the core retires that record as its
+  next load-class record before it takes any interrupt.
+- A read is presented only after the last W beat of every older write has been accepted in
+  an earlier cycle.
+- At most 8 reads of a core are accepted and not yet retired.
+- An access is a single beat of one, two or four naturally aligned bytes. A 32-bit value
+  sits in the 64-bit data lanes selected by address bit 2.
+
+Illegal forms are answered as follows, in every mode:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - form
+     - answer
+   * - read with ARLEN not 0, ARSIZE above 2, or an address not aligned to the size
+     - ARLEN + 1 beats of SLVERR with data 0, RLAST on the last, in order with the core's
+       other reads. The read is never sent and is never side-effecting. A lead read of this
+       form takes a load-queue entry like any read, so the trailing core gets the same
+       SLVERR.
+   * - write with AWLEN not 0, AWSIZE above 2, a misaligned address, WSTRB other than
+       exactly the addressed bytes, or WLAST low on the single beat
+     - Every beat is accepted (AWLEN + 1 beats, whatever WLAST says) and one OKAY response
+       is given. The write
+       never reaches the interconnect. In lockstep a lead write of this form becomes a
+       lead-bus fault at its store record.
+
+Lead writes
+~~~~~~~~~~~
+
+AW and W are independent, and either may lead the other by up to two writes. A write is
+complete when its AW and its last W beat have been accepted. It enters the store buffer
+and is answered OKAY no later than the cycle after it completes, in order, with BID equal
+to AWID. One write can complete every cycle. The write channels wait only when the store
+buffer's 160 entries are all in use or four responses are waiting for BREADY.
+
+A store is released to the interconnect in order, no earlier than the cycle after its
+record is verified, and leaves the buffer when its response returns. In split mode a store
+is released without waiting for verification. A store is side-effecting when its address
+lies in an enabled region at the cycle it enters the buffer.
+
+An error response (SLVERR or DECERR) to a released store is a released-write error. It
+sets IRQ_STATUS.WERR, which drives line 4 to both cores, and records the store's address
+and response in WERR_ADDR and WERR_RESP when no earlier error is recorded. It is counted
+in its bucket and causes neither a rollback nor the safe state. The store still leaves the
+buffer. No released store is ever retried, lost, duplicated or reordered.
+
+Lead reads
+~~~~~~~~~~
+
+A lead read is accepted while fewer than 8 lead reads are open (accepted and not yet
+answered), a load-queue entry is free and, for a side-effecting read, one of the 16
+retained-read entries is free. A side-effecting read that will be answered from a retained
+entry during a replay needs no new one. Responses return in request order with RID equal
+to ARID. RDATA carries the addressed 32-bit word in the lane selected by address bit 2 and
+zero in the other lane.
+
+A read is side-effecting when its address matches an enabled region at the cycle it is
+accepted. Region i matches when REGIONi_CTRL.EN is set and (addr & MASK) equals (BASE &
+MASK).
+
+Ordinary read. It is sent on the master no later than the cycle after it is accepted,
+unless older reads are still waiting to be sent. Lead reads are sent in the order they were
+accepted. The returned word is merged with the store buffer: each byte of the word that a
+buffered store wrote, held or released but not yet answered, is replaced by the youngest
+such store's byte. Stores of an illegal form are never merged. On an error response the
+data is 0 and no merge applies. The read path adds at most 2 cycles to the interconnect's
+latency.
+
+Side-effecting read. It is never merged. It is sent only when no side-effecting store is
+left in the store buffer, so it waits for every older side-effecting store to be verified,
+released and answered. A device register therefore always sees the write before the read.
+Later reads wait behind it.
+
+Replication to the trailing core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In lockstep each lead read takes the next entry of the 256-entry load queue. The entry is
+written once, when the merged data and response are known, with the read's address,
+ARSIZE, ARLEN, data, response and side-effecting flag. An entry is freed when its
+load-class record is verified. The trailing core's reads are served from these entries in
+order:
+
+- The trailing AR is accepted while fewer than 8 trailing reads are open. The R beats wait
+  until the entry is filled.
+- ARADDR, ARSIZE and ARLEN are checked against the entry. A difference is a load-address
+  fault, and the trailing core still gets the entry's data and response.
+- The answer is ARLEN + 1 beats with the entry's data and response, in order, with RID
+  equal to ARID.
+
+Trailing writes in lockstep are accepted, answered OKAY and dropped. The trailing core's
+stores are checked through its trace.
+
+Split mode
+~~~~~~~~~~
+
+Lead reads take no load-queue entry. Lead stores pass through the store buffer for order
+and merge and are released at once. Legal trailing reads and writes go to the master with
+ID bit 4 set, and their responses are passed back. They are never merged with lead stores,
+and their order against lead traffic is free.
+
+Faults
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 48 30
+
+   * - source
+     - code
+     - raised when
+     - FF_INFO.SEQ, SLOT and FF_PC
+   * - compare
+     - 0
+     - a pair differs (cycle D)
+     - record number, lead slot, lead PC
+   * - timing
+     - 1
+     - a trailing record missed its cut-off (cycle D)
+     - record number, lead slot, lead PC
+   * - load address
+     - 2
+     - a trailing read differs from its entry, no later than 2 cycles after its AR
+       handshake or the entry's fill, whichever is later
+     - 0, 0, trailing ARADDR
+   * - lead bus
+     - 3
+     - a lead write differs from its record, has an illegal form, or timed out
+     - record number, lead slot, lead PC
+   * - replay
+     - 4
+     - a replay ends early
+     - 0, 0, 0
+   * - write error
+     - 5
+     - a released store is answered SLVERR or DECERR
+     - 0, 0, 0
+   * - halt timeout
+     - 6
+     - a core is not halted 64 cycles after ``halt_req``
+     - 0, 0, 0
+
+Sources 0 to 4 are off in split mode. After the fault that starts a rollback, sources 0, 1
+and 3 are silent because verification stops. Load-address faults can still be counted
+until ``halt_req`` rises, after which trailing reads are no longer checked. At most one
+fault per source is counted in a cycle.
+
+Leaky buckets
+~~~~~~~~~~~~~
+
+Each source has an 8-bit bucket that saturates at 255. A fault adds one. While the bucket
+is not zero a leak counter counts cycles, and when it reaches the source's LEAK period the
+bucket loses one and the counter restarts. The counter is held at zero while the bucket is
+zero, and restarts when LEAK is written. LEAK = 0 means no leak. A fault and a leak in the
+same cycle both apply.
+
+A fault is permanent when the bucket value after its increment is at or above the source's
+THRESH, and transient otherwise. THRESH values 0 and 1 therefore make every fault of that
+source permanent. A halt timeout is always permanent, and a released-write error is never
+acted on, whatever their buckets hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 18 20 18
+
+   * - source
+     - split
+     - detect-only
+     - rollback, transient
+     - rollback, permanent
+   * - compare, timing, load address, lead bus
+     - not raised
+     - safe state
+     - rollback
+     - safe state
+   * - replay
+     - not raised
+     - not raised
+     - none (the replay ends)
+     - safe state
+   * - write error
+     - interrupt only
+     - interrupt only
+     - interrupt only
+     - interrupt only
+   * - halt timeout
+     - safe state
+     - safe state
+     - safe state
+     - safe state
+
+A transient fault during a rollback is counted and starts nothing new, because the rollback
+already returns to the last verified state. A permanent one sets the safe state. When
+several sources report in one cycle, all are counted, the strongest action is taken, and
+the first-fault record takes the lowest source code.
+
+Safe state
+~~~~~~~~~~
+
+The safe state is sticky until reset. ``safe_state`` rises, both ``halt_req`` rise and stay
+high, unverified stores are discarded, verified stores are still released and drain, and
+the compare stops. Reads are answered locally and writes dropped, as in a rollback halt.
+No state is loaded, and no resync or rollback starts again.
+
+Rollback
+--------
+
+A transient fault in rollback mode starts a rollback. Cycle figures count from the cycle
+the fault reaches the fault manager (cycle D for a record fault).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 14 36
+
+   * - step
+     - plan
+     - bound
+     - port-visible event
+   * - decide, raise halt requests, close fences
+     - 2
+     - 3
+     - both ``halt_req`` rise
+   * - cores stop (at most 16) and drain the post-commit queue
+     - 20
+     - 63
+     - both ``halted`` high
+   * - flush (store buffer cut at the verified store, FIFOs emptied, logs rewound)
+     - 2
+     - 3
+     - first ``sl_valid``
+   * - state load and resume
+     - 21
+     - 21
+     - ``sl_valid`` in 21 consecutive cycles, then both ``halt_req`` fall
+   * - total
+     - 45
+     - 90
+     - requirement 150
+
+The bound does not depend on interconnect latency, because open reads are answered
+locally. A core that takes longer than the halt timeout sets the safe state instead.
+STAT_RBTIME records the total of the last rollback, and IRQ_STATUS.ROLLBACK is set when
+``halt_req`` falls.
+
+At the flush:
+
+- Unverified stores are discarded. Verified stores, released or not, keep draining in
+  order.
+- The load queue is cut back to its oldest unverified entry, so every unverified entry is
+  dropped. Responses still to come for ordinary reads are discarded when they return.
+- The retained side-effecting reads keep their unverified entries up to, not including,
+  the first one whose read was never sent. That one and every later one are dropped. A kept
+  entry whose response has not returned is filled when it does.
+- The event log keeps its unverified entries, all marked undelivered.
+
+Replay
+~~~~~~
+
+After a rollback both cores re-execute from the last verified state, and the lead replays
+what it did before. Let E be ``lead_last`` at the halt. During the replay:
+
+- The lead's live interrupt lines and NMI are masked. The lead fence stops the lead at each
+  logged event, and the event is delivered to the lead by the three steps above. The
+  trailing core gets the same events as in normal operation.
+- Each lead side-effecting read is matched, in order, against the next retained entry. If
+  ARADDR, ARSIZE and ARLEN are equal, the read is answered from the entry once it is
+  filled and is never reissued. Its new load-queue entry gets the same data and response.
+  Otherwise the replay ends early and the read proceeds as new.
+- Ordinary reads are always reissued with a new merge and never end the replay.
+
+The replay ends early, counting one replay fault, when:
+
+- A side-effecting read does not match its retained entry.
+- The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead traps at
+  S + 1 of a wake event.
+- The lead retires a WFI numbered n, with no event logged at n, and n is not E.
+- The lead retires its eighth load-class record numbered after E while a retained entry is
+  left.
+
+The replay ends normally once record E has been retired (or was already verified at the
+resume) and no retained entry or event is left. A WFI numbered E with no event ends it
+normally, because the lead was asleep there at the halt. At any end, the rest of both logs is
+dropped, the live lines are unmasked, and an NMI among the dropped events is presented
+again. STATUS.REPLAY is high from the resume until the end.
+
+Resync
+------
+
+A resync loads one state into both cores without a fault and drops nothing. It applies a
+pending mode change into or out of split mode and a new latency. It starts when CTRL.RESYNC
+is set and no rollback or replay is running:
+
+1. ``s_lead_arready`` is held low. Reads already accepted complete normally.
+2. Once the lead has retired the load-class record of every accepted read, the lead fence
+   closes at ``lead_last``. In split mode the trailing fence closes at ``trail_last``.
+3. The subsystem waits until every retired lead store has been written and the store buffer
+   is empty. In lockstep it also waits until the trailing core has retired up to
+   ``lead_last`` and every record is verified.
+4. Both cores are halted, and the shadow, which now equals the lead's state, is loaded into
+   both.
+5. ``halt_req`` falls. The mode and latency that CTRL and LATENCY hold in the first load
+   cycle take effect from this cycle, and IRQ_STATUS.RESYNC is set.
+
+The drain takes about L cycles plus the time to answer the open reads and released stores.
+There is no fixed bound, but the halt is still timed. A transient fault found during the
+drain starts a rollback instead, and the resync runs after that rollback and its replay.
+
+Registers
+---------
+
+APB transfers take no wait states. A write takes effect at the end of its access phase, so
+a read in the next transfer sees it. Reserved bits read as 0 and ignore writes. When the
+hardware sets a W1C bit in the same cycle that software clears it, the bit stays set.
+
+PSLVERR is raised, with read data 0 and no effect, for:
+
+- An address that is not mapped, or not a multiple of 4.
+- A write with ``apb_pstrb`` other than 4'b1111.
+- A write to a read-only register.
+- A write of an illegal value (CTRL.MODE = 3, LATENCY outside 8 to 256, WR_TIMEOUT outside
+  1 to 16383).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - offset
+     - register
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x484C_0100
+     - identification
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x0000_0002
+     - mode request and resync request
+   * - 0x008
+     - LATENCY
+     - RW
+     - 0x0000_0040
+     - [8:0] latency for the next resync, 8 to 256
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x0040_0002
+     - active mode and latency, busy flags
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - interrupt status
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [4:0] enables, same bits as IRQ_STATUS
+   * - 0x018
+     - WR_TIMEOUT
+     - RW
+     - 0x0000_0100
+     - [15:0] lead-write timeout in cycles with room, 1 to 16383
+   * - 0x01C
+     - LAST_VSEQ
+     - RO
+     - 0x0000_FFFF
+     - last verified record
+   * - 0x020
+     - FF_INFO
+     - RO
+     - 0
+     - first fault
+   * - 0x024
+     - FF_DIFF
+     - RO
+     - 0
+     - [7:0] differing groups of the first fault
+   * - 0x028
+     - FF_PC
+     - RO
+     - 0
+     - lead PC or address of the first fault
+   * - 0x02C
+     - LAST_EVENT
+     - RO
+     - 0
+     - last interrupt event logged
+   * - 0x030
+     - WERR_ADDR
+     - RO
+     - 0
+     - address of the recorded write error
+   * - 0x034
+     - WERR_RESP
+     - RO
+     - 0
+     - [31] valid, [1:0] response of the recorded write error
+   * - 0x040
+     - STAT_ROLLBACK
+     - RO
+     - 0
+     - rollbacks completed
+   * - 0x044
+     - STAT_STALL
+     - RO
+     - 0
+     - lead stall cycles
+   * - 0x048
+     - STAT_VERIFY
+     - RO
+     - 0
+     - records verified by the compare (none in split mode)
+   * - 0x04C
+     - STAT_REPLAY
+     - RO
+     - 0
+     - replay faults
+   * - 0x050
+     - STAT_RBTIME
+     - RO
+     - 0
+     - cycles of the last rollback
+   * - 0x080 + 4s
+     - BUCKETs
+     - RO
+     - 0
+     - [7:0] bucket of source s (0 to 6)
+   * - 0x0A0 + 4s
+     - THRESHs
+     - RW
+     - 0x0000_0004
+     - [7:0] threshold of source s
+   * - 0x0C0 + 4s
+     - LEAKs
+     - RW
+     - 0x0000_0400
+     - [15:0] leak period of source s in cycles, 0 for no leak
+   * - 0x100 + 16i
+     - REGIONi_BASE
+     - RW
+     - 0
+     - base address of region i (0 to 3)
+   * - 0x104 + 16i
+     - REGIONi_MASK
+     - RW
+     - 0
+     - address bits compared where 1
+   * - 0x108 + 16i
+     - REGIONi_CTRL
+     - RW
+     - 0
+     - [0] EN
+
+Every other offset is unmapped, including 0x038, 0x03C, 0x054 to 0x07C, 0x09C, 0x0BC,
+0x0DC to 0x0FC, 0x10C + 16i and 0x140 upwards.
+
+The statistics counters are 32 bits, saturate at 2^32 - 1 and are cleared only by reset.
+WR_TIMEOUT stops at 16383 so that a hold never spans half the range of the 16-bit
+timestamps.
+Thresholds, leak periods, WR_TIMEOUT and regions take effect in the cycle after the write.
+A change of a region applies to accesses accepted from then on.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 10 48
+
+   * - register
+     - bits
+     - field
+     - access
+     - description
+   * - CTRL
+     - 1:0
+     - MODE
+     - RW
+     - Requested mode (0 split, 1 detect-only, 2 rollback). A change between modes 1 and 2
+       while one of them is active takes effect in the cycle after the write, and a
+       rollback already running completes. A change into or out of split mode waits for
+       the next resync.
+   * - CTRL
+     - 4
+     - RESYNC
+     - W1S
+     - Requests a resync. Reads 1 until that resync completes. A request in the safe state
+       is dropped.
+   * - STATUS
+     - 1:0
+     - MODE
+     - RO
+     - Active mode.
+   * - STATUS
+     - 2
+     - SAFE
+     - RO
+     - Safe state.
+   * - STATUS
+     - 3
+     - ROLLBACK
+     - RO
+     - From the rise of ``halt_req`` for a rollback until it falls.
+   * - STATUS
+     - 4
+     - RESYNC
+     - RO
+     - From the start of a resync drain until ``halt_req`` falls.
+   * - STATUS
+     - 5
+     - REPLAY
+     - RO
+     - A replay runs.
+   * - STATUS
+     - 6
+     - PENDING
+     - RO
+     - CTRL.MODE or LATENCY differs from the active value and waits for a resync.
+   * - STATUS
+     - 24:16
+     - LATENCY
+     - RO
+     - Active latency.
+   * - IRQ_STATUS
+     - 0
+     - FAULT
+     - W1C
+     - Set by any fault event. Clearing it also clears the first-fault record, so the next
+       fault is recorded.
+   * - IRQ_STATUS
+     - 1
+     - SAFE
+     - W1C
+     - Set when the safe state is entered. Clearing it leaves the safe state in force.
+   * - IRQ_STATUS
+     - 2
+     - WERR
+     - W1C
+     - Set by a released-write error. Drives line 4 to both cores. Clearing it also clears
+       WERR_ADDR and WERR_RESP.
+   * - IRQ_STATUS
+     - 3
+     - ROLLBACK
+     - W1C
+     - Set when a rollback completes.
+   * - IRQ_STATUS
+     - 4
+     - RESYNC
+     - W1C
+     - Set when a resync completes.
+   * - LAST_VSEQ
+     - 15:0
+     - SEQ
+     - RO
+     - Number of the last verified record (in split mode, the last lead record).
+   * - LAST_VSEQ
+     - 31
+     - VALID
+     - RO
+     - A record has been verified since reset.
+   * - FF_INFO
+     - 15:0
+     - SEQ
+     - RO
+     - Record number, see the fault table.
+   * - FF_INFO
+     - 20
+     - SLOT
+     - RO
+     - Lead commit slot of the record.
+   * - FF_INFO
+     - 26:24
+     - SRC
+     - RO
+     - Source code.
+   * - FF_INFO
+     - 31
+     - VALID
+     - RO
+     - A fault is recorded.
+   * - FF_DIFF
+     - 7:0
+     - DIFF
+     - RO
+     - Differing groups of a compare fault, 0 for other sources.
+   * - FF_PC
+     - 31:0
+     - PC
+     - RO
+     - See the fault table.
+   * - LAST_EVENT
+     - 15:0
+     - SEQ
+     - RO
+     - S of the event.
+   * - LAST_EVENT
+     - 17:16
+     - KIND
+     - RO
+     - 0 IRQ, 1 NMI, 2 wake.
+   * - LAST_EVENT
+     - 28:24
+     - LINES
+     - RO
+     - Line taken, or lines seen while asleep.
+   * - LAST_EVENT
+     - 31
+     - VALID
+     - RO
+     - An event has been logged since reset.
+
+Reset
+-----
+
+The block has one clock domain and one reset. ``rst_n`` must be asserted together with the
+resets of both cores and of the interconnect, and must be low for at least one rising edge.
+
+While ``rst_n`` is low, every output holds its reset value, so no port accepts or completes
+a transfer. A reset in mid-traffic abandons everything: open transfers on every port get no
+response, every queue is emptied, stores not yet released are lost, a write in flight on
+the interconnect is forgotten, the logs and the shadow are cleared, and every register
+returns to its reset value, the safe state included.
+
+In the first cycle with ``rst_n`` high the AXI slaves and APB accept transfers, the commit
+ports are sampled, ``lead_fence_en`` is low, and the trailing fence still admits nothing
+until the lead retires record 0. The first record of each core is number 0. The master
+starts no transfer in that cycle.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - lead read against a held or released store to the same word
+     - Merged. For each byte the youngest buffered store wins. A released store whose
+       response has not returned still merges. An answered store is already in memory.
+   * - side-effecting read against an older side-effecting store
+     - The read waits until that store has been verified, released and answered.
+   * - two stores to one address
+     - Released in order. A later read merges the younger one.
+   * - released-write error during a rollback
+     - Recorded and raised as usual. Verified stores keep draining and unverified ones are
+       discarded. The rollback is not disturbed.
+   * - fault in the same cycle as a pending interrupt
+     - The interrupt is not lost. A level line is still asserted and an NMI stays in its
+       latch. One already taken is in the event log and is replayed at its number. Either is
+       taken again after the rollback.
+   * - fault on slot 1 of a pair whose slot 0 matches
+     - Slot 0 is verified and slot 1 is not. The rollback resumes at slot 1's number.
+   * - APB write to MODE or LATENCY in mid-traffic
+     - Held until the next resync, except a change between the two lockstep modes, which
+       applies at once.
+   * - trailing read that arrives before the lead's entry is filled
+     - Accepted. Its R beats wait for the fill.
+   * - NMI while the NMI handler is in service
+     - The latch is set and ``lead_nmi`` is presented. The lead takes it after its MRET.
+       More edges in the meantime give one NMI.
+   * - interrupt while the event log is nearly full
+     - The lines and NMI are masked to the lead until the log holds fewer than 6 entries.
+       A level line still asserted and a latched NMI are taken then.
+   * - second transient fault during a rollback
+     - Counted, nothing new starts.
+   * - resync request during a rollback or replay
+     - Waits until both have ended.
+   * - write to IRQ_STATUS in the cycle a bit is set
+     - The bit stays set.
+   * - change of a region while reads and stores are in the buffer
+     - Accesses keep the side-effecting flag they got when accepted.
+   * - lead read presented while ``halt_req`` is high
+     - Answered locally, never sent.
+
+Lead stalls
+-----------
+
+A lead stall cycle is a cycle outside reset with ``lead_halt_req`` low in which the
+subsystem holds the lead:
+
+- ``lead_fence_en`` is high and ``lead_fence_seq`` equals ``lead_last``, or
+- ``s_lead_arvalid`` is high and ``s_lead_arready`` is low, or
+- ``s_lead_awvalid`` is high and ``s_lead_awready`` is low, or ``s_lead_wvalid`` is high
+  and ``s_lead_wready`` is low.
+
+STAT_STALL counts these cycles. The acceptance test counts, in the lead core model and
+outside halts, the cycles in which the model had a record ready and did not retire it
+because of its fence, or could not go on because a read or write was not accepted (its
+post-commit queue full behind a write that is not accepted included). That count must be at most 1% of the cycles from the first to the last
+retirement, with both cores retiring two records a cycle, a store at every fourth commit
+and L = 256. The model's count can never exceed STAT_STALL, and the test checks this. The
+same test reports its figure for random and bursty store placement at the same average
+rate, without a limit.
+
+Core model contract
+-------------------
+
+Both core models are RV32IM with Zicsr in machine mode, with instruction fetch outside the
+subsystem. Beyond the data-port rules above, each model:
+
+- Retires 0 to 2 records a cycle and obeys its fence in the same cycle.
+- Reports an exception as its trap record alone, and retires a trap with mcause 5 only for
+  a read answered with an error.
+- Takes an interrupt at a boundary where it is enabled, deciding from the input values of
+  that cycle, and clears mstatus.MIE on trap entry.
+- Keeps an NMI-in-service bit, set on taking an NMI and cleared by any MRET, and takes no
+  NMI while it is set.
+- Retires WFI and then sleeps until a line enabled in mie is high or the NMI is high, and
+  never wakes otherwise. A halt request also ends the sleep.
+- Stops retiring within 16 cycles of ``halt_req``, loads state only while halted, and
+  resets x1 to x31 and the key CSRs to 0.
