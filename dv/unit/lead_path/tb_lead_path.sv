@@ -1,0 +1,915 @@
+// Smoke test of the lead port and load replication with simple models around them.
+module tb_lead_path;
+  import hlsc_pkg::*;
+
+  localparam logic [31:0] DEV_BASE = 32'h4000_0000;
+  localparam logic [31:0] DEV_MASK = 32'hFFFF_0000;
+  localparam logic [31:0] ERR_ADDR = 32'h0000_0BA0;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int unsigned MEM_LAT = 6;
+  localparam int unsigned TIMEOUT = 20000;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // UNITS
+  hlsc_cfg_if cfg ();
+  hlsc_rcv_if rcv ();
+  hlsc_axi_if #(.ID_W(AXI_ID_W)) lead_axi ();
+  hlsc_axi_if #(.ID_W(AXI_ID_W)) trail_axi ();
+  hlsc_axi_if #(.ID_W(AXI_ID_W)) split_axi ();
+  hlsc_sbw_if sbw ();
+  hlsc_merge_if merge ();
+  hlsc_rd_if rd ();
+  hlsc_lq_if lq ();
+  hlsc_ctl_if ctl ();
+  hlsc_verify_if verify ();
+  hlsc_rec_if trail_rec ();
+  hlsc_fault_if fault ();
+
+  hlsc_lead_port u_lead_port (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .rcv  (rcv),
+      .axi  (lead_axi),
+      .sbw  (sbw),
+      .merge(merge),
+      .rd   (rd),
+      .lq   (lq),
+      .ctl  (ctl)
+  );
+
+  hlsc_load_repl u_load_repl (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .rcv      (rcv),
+      .axi      (trail_axi),
+      .split    (split_axi),
+      .lq       (lq),
+      .verify   (verify),
+      .trail_rec(trail_rec),
+      .fault    (fault)
+  );
+
+  // RESULTS
+  int n_pass;
+  int n_fail;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) n_pass++;
+    else begin
+      n_fail++;
+      $error("%0d: %s", cycle, what);
+    end
+  endfunction
+
+  // MEMORY AND STORE-BUFFER MODEL
+  // Memory words follow a fixed pattern. Captured stores are held for the whole test, so a
+  // merge snapshot holds every legal store captured so far.
+  function automatic logic [31:0] pattern(input logic [31:0] addr);
+    return {addr[31:2], 2'b00} * 32'h9E37_79B1 ^ 32'h1234_5678;
+  endfunction
+
+  function automatic bit is_dev(input logic [31:0] addr);
+    return (addr & DEV_MASK) == DEV_BASE;
+  endfunction
+
+  logic [7:0] sb_byte[logic [31:0]];  // youngest captured byte by byte address
+  logic [7:0] wr_byte[logic [31:0]];  // youngest byte of every legal write issued, in order
+  int unsigned dev_reads[logic [31:0]];
+  int unsigned se_hold;
+  int unsigned n_capture;
+  logic [2:0] snap_valid;
+  logic [2:0][3:0] snap_mask;
+  logic [2:0][31:0] snap_data;
+  bit sb_stall;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sbw.ready     <= 1'b0;
+      merge.se_busy <= 1'b0;
+      snap_valid    <= '0;
+      se_hold = 0;
+    end else begin
+      if (sbw.valid && sbw.ready) begin
+        n_capture++;
+        if (!sbw.wr.bad) begin
+          for (int b = 0; b < 4; b++) begin
+            if (sbw.wr.strb[b]) sb_byte[{sbw.wr.addr[31:2], 2'(b)}] = sbw.wr.data[8*b+:8];
+          end
+        end
+        if (sbw.se) se_hold = 15;
+      end else if (se_hold != 0) se_hold--;
+      merge.se_busy <= (se_hold != 0);
+      sbw.ready     <= !sb_stall && ($urandom_range(0, 7) != 0);
+      snap_valid    <= {snap_valid[1:0], merge.req};
+      snap_mask[2]  <= snap_mask[1];
+      snap_mask[1]  <= snap_mask[0];
+      snap_data[2]  <= snap_data[1];
+      snap_data[1]  <= snap_data[0];
+      for (int b = 0; b < 4; b++) begin
+        if (sb_byte.exists({merge.addr, 2'(b)})) begin
+          snap_mask[0][b]      <= 1'b1;
+          snap_data[0][8*b+:8] <= sb_byte[{merge.addr, 2'(b)}];
+        end else begin
+          snap_mask[0][b]      <= 1'b0;
+          snap_data[0][8*b+:8] <= 8'h00;
+        end
+      end
+    end
+  end
+
+  assign merge.rsp_valid = snap_valid[2];
+  assign merge.rsp_mask  = snap_mask[2];
+  assign merge.rsp_data  = snap_data[2];
+
+  // INTERCONNECT READ MODEL
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned due;
+  } mem_req_t;
+
+  mem_req_t mem_q[$];
+  int unsigned dev_lat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd.ar_ready <= 1'b0;
+      rd.r_valid  <= 1'b0;
+      mem_q.delete();
+    end else begin
+      if (rd.ar_valid && rd.ar_ready) begin
+        mem_req_t m;
+        m.addr = rd.ar_addr;
+        m.due  = cycle + (is_dev(rd.ar_addr) ? dev_lat : MEM_LAT + $urandom_range(0, 4));
+        mem_q.push_back(m);
+        if (is_dev(rd.ar_addr)) begin
+          check(se_hold == 0, $sformatf(
+                "device read %h sent before a device store was answered", rd.ar_addr));
+          if (dev_reads.exists(rd.ar_addr)) dev_reads[rd.ar_addr]++;
+          else dev_reads[rd.ar_addr] = 1;
+        end
+      end
+      rd.ar_ready <= ($urandom_range(0, 3) != 0);
+      if (rd.r_valid && !rd.r_ready) begin
+        // hold
+      end else if (mem_q.size() != 0 && mem_q[0].due <= cycle) begin
+        logic [31:0] a;
+        a = mem_q[0].addr;
+        rd.r_valid <= 1'b1;
+        rd.r_data  <= {pattern(a | 32'h4), pattern(a & ~32'h4)};
+        rd.r_resp  <= (a[31:2] == ERR_ADDR[31:2]) ? SLVERR : OKAY;
+        void'(mem_q.pop_front());
+      end else begin
+        rd.r_valid <= 1'b0;
+      end
+    end
+  end
+
+  // SPLIT-MODE SLAVE
+  int unsigned split_reads;
+  int unsigned split_writes;
+  logic [3:0] split_rid_q[$];
+  logic [31:0] split_raddr_q[$];
+  logic [3:0] split_bid_q[$];
+  int unsigned split_w_pending;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      split_axi.arready <= 1'b0;
+      split_axi.awready <= 1'b0;
+      split_axi.wready  <= 1'b0;
+      split_axi.rvalid  <= 1'b0;
+      split_axi.bvalid  <= 1'b0;
+    end else begin
+      split_axi.arready <= 1'b1;
+      split_axi.awready <= 1'b1;
+      split_axi.wready  <= 1'b1;
+      if (split_axi.arvalid && split_axi.arready) begin
+        split_reads++;
+        split_rid_q.push_back(split_axi.arid);
+        split_raddr_q.push_back(split_axi.araddr);
+      end
+      if (split_axi.awvalid && split_axi.awready) begin
+        split_writes++;
+        split_bid_q.push_back(split_axi.awid);
+      end
+      if (split_axi.wvalid && split_axi.wready) split_w_pending++;
+      if (split_axi.rvalid && !split_axi.rready) begin
+      end else if (split_rid_q.size() != 0) begin
+        logic [31:0] a;
+        a = split_raddr_q.pop_front();
+        split_axi.rvalid <= 1'b1;
+        split_axi.rid    <= split_rid_q.pop_front();
+        split_axi.rdata  <= {pattern(a | 32'h4), pattern(a & ~32'h4)};
+        split_axi.rresp  <= OKAY;
+        split_axi.rlast  <= 1'b1;
+      end else split_axi.rvalid <= 1'b0;
+      if (split_axi.bvalid && !split_axi.bready) begin
+      end else if (split_bid_q.size() != 0 && split_w_pending != 0) begin
+        split_axi.bvalid <= 1'b1;
+        split_axi.bid    <= split_bid_q.pop_front();
+        split_axi.bresp  <= OKAY;
+        split_w_pending--;
+      end else split_axi.bvalid <= 1'b0;
+    end
+  end
+
+  // LEAD READS
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    logic [2:0]  size;
+    logic [7:0]  len;
+    logic [31:0] word;
+    logic [1:0]  resp;
+    bit          zero;   // answered locally during a halt
+    bit          fills;
+  } lead_exp_t;
+
+  typedef struct {
+    logic [31:0] addr;
+    logic [2:0]  size;
+    logic [7:0]  len;
+    logic [31:0] word;
+    logic [1:0]  resp;
+  } lq_model_t;
+
+  lead_exp_t lead_exp[$];
+  lq_model_t lq_model[$];  // expected load-queue entries, in lead read order
+  logic [3:0] lead_id;
+  int unsigned lead_beat;
+  int unsigned lead_answers;
+  bit lead_rready_random;
+
+  function automatic bit read_legal(input logic [31:0] addr, input logic [2:0] size,
+                                    input logic [7:0] len);
+    if (len != 0 || size > 2) return 0;
+    if (size == 1 && addr[0]) return 0;
+    if (size == 2 && addr[1:0] != 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic logic [31:0] expect_word(input logic [31:0] addr);
+    logic [31:0] w;
+    w = pattern(addr);
+    if (!is_dev(addr)) begin
+      for (int b = 0; b < 4; b++) begin
+        if (wr_byte.exists({addr[31:2], 2'(b)})) w[8*b+:8] = wr_byte[{addr[31:2], 2'(b)}];
+      end
+    end
+    return w;
+  endfunction
+
+  // The drivers present requests on the falling edge and take handshakes on the rising edge,
+  // so a request queued in one cycle never races the one before it.
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    logic [2:0]  size;
+    logic [7:0]  len;
+  } addr_req_t;
+
+  addr_req_t lead_ar_q[$];
+  int unsigned lead_ar_queued;
+  int unsigned lead_ar_taken;
+
+  always @(negedge clk) begin
+    if (rst_n && lead_ar_q.size() != 0) begin
+      lead_axi.arvalid = 1'b1;
+      lead_axi.arid    = lead_ar_q[0].id;
+      lead_axi.araddr  = lead_ar_q[0].addr;
+      lead_axi.arsize  = lead_ar_q[0].size;
+      lead_axi.arlen   = lead_ar_q[0].len;
+    end else lead_axi.arvalid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && lead_axi.arvalid && lead_axi.arready) begin
+      lead_exp_t e;
+      addr_req_t r;
+      r = lead_ar_q.pop_front();
+      e.id    = r.id;
+      e.addr  = r.addr;
+      e.size  = r.size;
+      e.len   = r.len;
+      e.zero  = rcv.discard;
+      e.fills = (cfg.cfg.mode != MODE_SPLIT) && !rcv.discard;
+      if (!read_legal(r.addr, r.size, r.len) || (r.addr[31:2] == ERR_ADDR[31:2])) begin
+        e.word = '0;
+        e.resp = SLVERR;
+      end else begin
+        e.word = expect_word(r.addr);
+        e.resp = OKAY;
+      end
+      lead_exp.push_back(e);
+      if (e.fills) lq_model.push_back('{r.addr, r.size, r.len, e.word, e.resp});
+      lead_ar_taken++;
+    end
+  end
+
+  task automatic lead_read(input logic [31:0] addr, input logic [2:0] size = 3'd2,
+                           input logic [7:0] len = 8'd0);
+    int unsigned ticket;
+    ticket = lead_ar_queued++;
+    lead_ar_q.push_back('{lead_id, addr, size, len});
+    lead_id = lead_id + 1;
+    wait (lead_ar_taken > ticket);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_axi.rready <= 1'b0;
+      lead_beat = 0;
+    end else begin
+      lead_axi.rready <= !lead_rready_random || ($urandom_range(0, 3) != 0);
+      if (lead_axi.rvalid && lead_axi.rready) begin
+        if (lead_exp.size() == 0) check(0, "lead answer without a read");
+        else begin
+          lead_exp_t e;
+          logic [31:0] w;
+          logic [1:0] resp;
+          e = lead_exp[0];
+          w = e.zero ? 32'h0 : e.word;
+          resp = e.zero ? OKAY : e.resp;
+          check(lead_axi.rid == e.id, $sformatf("lead RID %0h, expected %0h", lead_axi.rid, e.id));
+          check(lead_axi.rresp == resp, $sformatf(
+                "lead RRESP %0d at %h, expected %0d", lead_axi.rresp, e.addr, resp));
+          check(lead_axi.rdata == (e.addr[2] ? {w, 32'h0} : {32'h0, w}), $sformatf(
+                "lead RDATA %h at %h, expected word %h", lead_axi.rdata, e.addr, w));
+          check(lead_axi.rlast == (lead_beat == e.len), "lead RLAST");
+          if (lead_axi.rlast) begin
+            lead_beat = 0;
+            lead_answers++;
+            void'(lead_exp.pop_front());
+          end else lead_beat++;
+        end
+      end
+    end
+  end
+
+  // LEAD WRITES
+  int unsigned lead_b;
+  int unsigned exp_capture;
+
+  typedef struct {
+    logic [63:0] data;
+    logic [7:0]  strb;
+    logic        last;
+  } w_beat_t;
+
+  addr_req_t lead_aw_q[$];
+  w_beat_t lead_w_q[$];
+  int unsigned lead_aw_queued;
+  int unsigned lead_aw_taken;
+  int unsigned lead_w_queued;
+  int unsigned lead_w_taken;
+
+  always @(negedge clk) begin
+    if (rst_n && lead_aw_q.size() != 0) begin
+      lead_axi.awvalid = 1'b1;
+      lead_axi.awid    = lead_aw_q[0].id;
+      lead_axi.awaddr  = lead_aw_q[0].addr;
+      lead_axi.awsize  = lead_aw_q[0].size;
+      lead_axi.awlen   = lead_aw_q[0].len;
+    end else lead_axi.awvalid = 1'b0;
+    if (rst_n && lead_w_q.size() != 0) begin
+      lead_axi.wvalid = 1'b1;
+      lead_axi.wdata  = lead_w_q[0].data;
+      lead_axi.wstrb  = lead_w_q[0].strb;
+      lead_axi.wlast  = lead_w_q[0].last;
+    end else lead_axi.wvalid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && lead_axi.awvalid && lead_axi.awready) begin
+      void'(lead_aw_q.pop_front());
+      lead_aw_taken++;
+    end
+    if (rst_n && lead_axi.wvalid && lead_axi.wready) begin
+      void'(lead_w_q.pop_front());
+      lead_w_taken++;
+    end
+  end
+
+  task automatic lead_write(input logic [31:0] addr, input logic [31:0] word,
+                            input logic [2:0] size = 3'd2, input logic [7:0] strb = 8'h00,
+                            input logic [7:0] len = 8'd0);
+    logic [7:0] lanes;
+    int unsigned aw_ticket;
+    int unsigned w_ticket;
+    // A store retires after every older load has its data, so it reaches the port only then.
+    while (lead_exp.size() != 0 || lead_ar_q.size() != 0) @(posedge clk);
+    lanes = (size == 0) ? 8'h01 : (size == 1) ? 8'h03 : 8'h0F;
+    lanes = lanes << addr[2:0];
+    if (strb == 8'h00) strb = lanes;
+    if (!rcv.discard) begin
+      exp_capture++;
+      if (len == 0 && strb == lanes && (size == 0 || (size == 1 && !addr[0]) ||
+                                        (size == 2 && addr[1:0] == 0))) begin
+        for (int b = 0; b < 4; b++) begin
+          if (strb[b+4*addr[2]]) wr_byte[{addr[31:2], 2'(b)}] = word[8*b+:8];
+        end
+      end
+    end
+    aw_ticket = lead_aw_queued++;
+    lead_aw_q.push_back('{lead_id, addr, size, len});
+    for (int unsigned k = 0; k <= len; k++) begin
+      lead_w_q.push_back('{{word, word}, strb, k == len});
+    end
+    lead_w_queued += len + 1;
+    w_ticket = lead_w_queued;
+    lead_id  = lead_id + 1;
+    wait (lead_aw_taken > aw_ticket && lead_w_taken >= w_ticket);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) lead_axi.bready <= 1'b0;
+    else begin
+      lead_axi.bready <= ($urandom_range(0, 3) != 0);
+      if (lead_axi.bvalid && lead_axi.bready) begin
+        lead_b++;
+        check(lead_axi.bresp == OKAY, "lead BRESP");
+      end
+    end
+  end
+
+  // TRAILING CORE
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    logic [7:0]  len;
+    int          k;     // load-queue entry, or -1 for a split-mode or halt answer
+    logic [63:0] data;
+    logic [1:0]  resp;
+  } trail_exp_t;
+
+  trail_exp_t trail_exp[$];
+  int unsigned trail_next;
+  bit trail_run;
+  int unsigned trail_beat;
+  int unsigned trail_answers;
+  int unsigned faults;
+  logic [3:0] trail_id;
+
+  typedef struct {
+    addr_req_t   req;
+    int          k;
+    logic [63:0] data;
+    logic [1:0]  resp;
+  } trail_req_t;
+
+  trail_req_t trail_ar_q[$];
+  int unsigned trail_ar_queued;
+  int unsigned trail_ar_taken;
+
+  always @(negedge clk) begin
+    if (rst_n && trail_ar_q.size() != 0) begin
+      trail_axi.arvalid = 1'b1;
+      trail_axi.arid    = trail_ar_q[0].req.id;
+      trail_axi.araddr  = trail_ar_q[0].req.addr;
+      trail_axi.arsize  = trail_ar_q[0].req.size;
+      trail_axi.arlen   = trail_ar_q[0].req.len;
+    end else trail_axi.arvalid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && trail_axi.arvalid && trail_axi.arready) begin
+      trail_req_t r;
+      trail_exp_t t;
+      r = trail_ar_q.pop_front();
+      t.id   = r.req.id;
+      t.addr = r.req.addr;
+      t.len  = r.req.len;
+      t.k    = r.k;
+      t.data = r.data;
+      t.resp = r.resp;
+      trail_exp.push_back(t);
+      trail_ar_taken++;
+    end
+  end
+
+  task automatic trail_read(input logic [31:0] addr, input logic [2:0] size, input logic [7:0] len,
+                            input int k, input logic [63:0] data = '0,
+                            input logic [1:0] resp = OKAY);
+    int unsigned ticket;
+    ticket = trail_ar_queued++;
+    trail_ar_q.push_back('{'{trail_id, addr, size, len}, k, data, resp});
+    trail_id = trail_id + 1;
+    wait (trail_ar_taken > ticket);
+  endtask
+
+  // Reads the same addresses as the lead, one entry after another.
+  int bad_entry;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (trail_run && trail_next < lq_model.size()) begin
+        lq_model_t p;
+        p = lq_model[trail_next];
+        if (int'(trail_next) == bad_entry) p.addr = p.addr ^ 32'h100;
+        trail_read(p.addr, p.size, p.len, int'(trail_next));
+        trail_next++;
+      end
+    end
+  end
+
+  typedef struct {
+    int unsigned due;
+    bit laf;
+  } free_t;
+
+  free_t free_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trail_axi.rready <= 1'b0;
+      trail_beat = 0;
+    end else begin
+      trail_axi.rready <= ($urandom_range(0, 3) != 0);
+      if (fault.valid) faults++;
+      if (trail_axi.rvalid && trail_axi.rready) begin
+        if (trail_exp.size() == 0) check(0, "trailing answer without a read");
+        else begin
+          trail_exp_t t;
+          logic [63:0] d;
+          logic [1:0] resp;
+          t = trail_exp[0];
+          if (t.k >= 0) begin
+            d = t.addr[2] ? {lq_model[t.k].word, 32'h0} : {32'h0, lq_model[t.k].word};
+            resp = lq_model[t.k].resp;
+          end else begin
+            d = t.data;
+            resp = t.resp;
+          end
+          check(trail_axi.rid == t.id, "trailing RID");
+          check(trail_axi.rdata == d, $sformatf(
+                "trailing RDATA %h at %h, expected %h", trail_axi.rdata, t.addr, d));
+          check(trail_axi.rresp == resp, "trailing RRESP");
+          check(trail_axi.rlast == (trail_beat == t.len), "trailing RLAST");
+          if (trail_axi.rlast) begin
+            free_t f;
+            trail_beat = 0;
+            trail_answers++;
+            if (t.k >= 0) begin
+              f.due = cycle + $urandom_range(2, 12);
+              f.laf = resp[1];
+              free_q.push_back(f);
+            end
+            void'(trail_exp.pop_front());
+          end else trail_beat++;
+        end
+      end
+    end
+  end
+
+  // VERIFY BUS
+  // Each answered trailing load is verified a few cycles later, as a load record or, after an
+  // error response, as a load-access-fault trap.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      verify.valid <= '0;
+    end else begin
+      logic [1:0] v;
+      v = '0;
+      for (int s = 0; s < 2; s++) begin
+        verify.rec[s] <= '0;
+        if ((s == 0 || v[0]) && free_q.size() != 0 && free_q[0].due <= cycle) begin
+          v[s] = 1'b1;
+          verify.rec[s].kind <= free_q[0].laf ? KIND_TRAP : KIND_LOAD;
+          verify.rec[s].laf  <= free_q[0].laf;
+          void'(free_q.pop_front());
+        end
+      end
+      verify.valid <= v;
+    end
+  end
+
+  int unsigned trail_b;
+
+  addr_req_t trail_aw_q[$];
+  w_beat_t trail_w_q[$];
+  int unsigned trail_w_queued;
+  int unsigned trail_w_taken;
+
+  always @(negedge clk) begin
+    if (rst_n && trail_aw_q.size() != 0) begin
+      trail_axi.awvalid = 1'b1;
+      trail_axi.awid    = trail_aw_q[0].id;
+      trail_axi.awaddr  = trail_aw_q[0].addr;
+      trail_axi.awsize  = trail_aw_q[0].size;
+      trail_axi.awlen   = trail_aw_q[0].len;
+    end else trail_axi.awvalid = 1'b0;
+    if (rst_n && trail_w_q.size() != 0) begin
+      trail_axi.wvalid = 1'b1;
+      trail_axi.wdata  = trail_w_q[0].data;
+      trail_axi.wstrb  = trail_w_q[0].strb;
+      trail_axi.wlast  = trail_w_q[0].last;
+    end else trail_axi.wvalid = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && trail_axi.awvalid && trail_axi.awready) void'(trail_aw_q.pop_front());
+    if (rst_n && trail_axi.wvalid && trail_axi.wready) begin
+      void'(trail_w_q.pop_front());
+      trail_w_taken++;
+    end
+  end
+
+  task automatic trail_write(input logic [31:0] addr, input logic [7:0] strb);
+    int unsigned ticket;
+    trail_aw_q.push_back('{trail_id, addr, 3'd2, 8'd0});
+    trail_w_q.push_back('{64'h1122_3344_5566_7788, strb, 1'b1});
+    ticket   = ++trail_w_queued;
+    trail_id = trail_id + 1;
+    wait (trail_aw_q.size() == 0 && trail_w_taken >= ticket);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) trail_axi.bready <= 1'b0;
+    else begin
+      trail_axi.bready <= 1'b1;
+      if (trail_axi.bvalid && trail_axi.bready) begin
+        trail_b++;
+        check(trail_axi.bresp == OKAY, "trailing BRESP");
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_lead_idle();
+    int unsigned t;
+    t = 0;
+    while (lead_exp.size() != 0 && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(lead_exp.size() == 0, "lead reads answered");
+  endtask
+
+  task automatic wait_trail_idle();
+    int unsigned t;
+    t = 0;
+    while ((trail_next < lq_model.size() || trail_exp.size() != 0 || free_q.size() != 0) &&
+           t < 4000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(trail_exp.size() == 0 && free_q.size() == 0, "trailing reads answered and freed");
+    wait_cycles(4);
+  endtask
+
+  int unsigned rp_misses;
+
+  always @(posedge clk) if (rst_n && rcv.rp_miss_read) rp_misses++;
+
+  // STIMULUS
+  initial begin
+    rst_n = 1'b0;
+    lead_id = '0;
+    trail_id = '0;
+    bad_entry = -1;
+    dev_lat = 10;
+    lead_rready_random = 0;
+    sb_stall = 0;
+    trail_run = 0;
+    cfg.cfg = '0;
+    cfg.cfg.mode = MODE_ROLLBACK;
+    cfg.cfg.latency = 9'd64;
+    cfg.cfg.region[0].base = DEV_BASE;
+    cfg.cfg.region[0].mask = DEV_MASK;
+    cfg.cfg.region[0].en = 1'b1;
+    rcv.busy = 1'b0;
+    rcv.discard = 1'b0;
+    rcv.drain = 1'b0;
+    rcv.flush = 1'b0;
+    rcv.seq_load = 1'b0;
+    rcv.seq_value = '0;
+    rcv.replay = 1'b0;
+    rcv.replay_end = 1'b0;
+    rcv.safe = 1'b0;
+    trail_rec.valid = '0;
+    trail_rec.rec = '0;
+    trail_rec.last_seq = 16'hFFFF;
+    trail_rec.peek_last_seq = 16'hFFFF;
+    lead_axi.arvalid = 1'b0;
+    lead_axi.awvalid = 1'b0;
+    lead_axi.wvalid = 1'b0;
+    lead_axi.arburst = 2'b01;
+    lead_axi.awburst = 2'b01;
+    {lead_axi.arlock, lead_axi.arcache, lead_axi.arprot, lead_axi.arqos} = '0;
+    {lead_axi.awlock, lead_axi.awcache, lead_axi.awprot, lead_axi.awqos} = '0;
+    trail_axi.awvalid = 1'b0;
+    trail_axi.wvalid = 1'b0;
+    trail_axi.arburst = 2'b01;
+    trail_axi.awburst = 2'b01;
+    {trail_axi.arlock, trail_axi.arcache, trail_axi.arprot, trail_axi.arqos} = '0;
+    {trail_axi.awlock, trail_axi.awcache, trail_axi.awprot, trail_axi.awqos} = '0;
+    repeat (3) @(posedge clk);
+
+    // A read presented in the first cycle out of reset is accepted at once.
+    #1 rst_n = 1'b1;
+    fork
+      lead_read(32'h0000_0100);
+    join_none
+    @(posedge clk);
+    check(lead_axi.arvalid && lead_axi.arready, "read accepted in the first cycle after reset");
+    wait fork;
+    trail_run = 1;
+
+    // Ordinary reads back to back, then stores and reads of the same words.
+    for (int i = 0; i < 6; i++) lead_read(32'h0000_1000 + 32'(i * 4));
+    lead_write(32'h0000_1004, 32'hA5A5_0001);
+    lead_write(32'h0000_1008, 32'hFFEE_DDCC, 3'd1);
+    lead_write(32'h0000_100B, 32'h7700_0000, 3'd0);
+    lead_read(32'h0000_1004);
+    lead_read(32'h0000_1008);
+    lead_read(32'h0000_1008, 3'd1);
+    lead_read(32'h0000_100B, 3'd0);
+
+    // Illegal forms and an error response.
+    lead_read(32'h0000_2002, 3'd2);
+    lead_read(32'h0000_2000, 3'd2, 8'd2);
+    lead_read(ERR_ADDR);
+    lead_write(32'h0000_2010, 32'h1, 3'd2, 8'h0F << 4);
+    lead_write(32'h0000_2020, 32'h2, 3'd2, 8'h00, 8'd1);
+
+    // Side-effecting read after a side-effecting store waits for the store to be answered.
+    lead_write(DEV_BASE + 32'h40, 32'hDEAD_BEEF);
+    lead_read(DEV_BASE + 32'h44);
+    lead_read(32'h0000_1010);
+    wait_lead_idle();
+
+    // Store buffer full for a while: writes wait, reads still go.
+    sb_stall = 1;
+    fork
+      lead_write(32'h0000_3000, 32'h3000_0000);
+    join_none
+    wait_cycles(20);
+    check(u_lead_port.u_wr.aw_cnt_q == 2'd1, "write waits while the store buffer is full");
+    sb_stall = 0;
+    wait fork;
+    lead_read(32'h0000_3000);
+    wait_lead_idle();
+
+    // Random backpressure on the lead R channel with several reads in flight.
+    lead_rready_random = 1;
+    for (int i = 0; i < 20; i++) begin
+      if (i % 5 == 3) lead_write(32'h0000_4000 + 32'(i * 4), 32'(i));
+      lead_read(32'h0000_4000 + 32'(($urandom_range(0, 15)) * 4));
+    end
+    wait_lead_idle();
+    lead_rready_random = 0;
+
+    // One trailing read with a wrong address raises exactly one fault.
+    bad_entry = int'(lq_model.size());
+    lead_read(32'h0000_5000);
+    wait_trail_idle();
+    check(faults == 1, $sformatf("%0d load-address faults, expected 1", faults));
+    check(n_capture == exp_capture, $sformatf("%0d captures, expected %0d", n_capture, exp_capture
+          ));
+    check(u_load_repl.u_queue.alloc_q == u_load_repl.u_queue.ver_q, "load queue empty");
+
+    // ROLLBACK AND REPLAY
+    // Two device reads and one memory read are in flight when the cores halt. The device
+    // reads are kept and replayed, the second one no longer matches.
+    trail_run = 0;
+    dev_lat   = 60;
+    lead_read(DEV_BASE + 32'h10);
+    lead_read(DEV_BASE + 32'h20);
+    lead_read(32'h0000_6000);
+    wait_cycles(8);
+    rcv.discard <= 1'b1;
+    rcv.busy    <= 1'b1;
+    foreach (lead_exp[i]) begin
+      if (lead_exp[i].fills) void'(lq_model.pop_back());
+      lead_exp[i].zero  = 1'b1;
+      lead_exp[i].fills = 1'b0;
+    end
+    @(posedge clk);
+    lead_write(32'h0000_6000, 32'h6666_6666);
+    lead_read(32'h0000_6004);
+    wait_lead_idle();
+    wait_cycles(3);
+    rcv.flush <= 1'b1;
+    @(posedge clk);
+    rcv.flush <= 1'b0;
+    wait_cycles(20);
+    rcv.discard <= 1'b0;
+    rcv.busy    <= 1'b0;
+    rcv.replay  <= 1'b1;
+    wait_cycles(2);
+    check(rcv.rp_left_read, "retained reads kept for the replay");
+    dev_lat   = 10;
+    trail_run = 1;
+    // The new device read after the miss takes the slot of the dropped one, so it waits for
+    // that read's response.
+    lead_read(DEV_BASE + 32'h10);
+    lead_read(DEV_BASE + 32'h30);
+    lead_read(32'h0000_6000);
+    lead_read(DEV_BASE + 32'h34);
+    wait_lead_idle();
+    check(rp_misses == 1, $sformatf("%0d replay misses, expected 1", rp_misses));
+    check(!rcv.rp_left_read, "replay log empty after the miss");
+    rcv.replay_end <= 1'b1;
+    @(posedge clk);
+    rcv.replay_end <= 1'b0;
+    rcv.replay     <= 1'b0;
+    wait_trail_idle();
+    check(dev_reads[DEV_BASE+32'h10] == 1, "replayed device read sent once");
+    check(dev_reads[DEV_BASE+32'h20] == 1, "dropped device read sent once");
+    check(dev_reads[DEV_BASE+32'h30] == 1, "new device read sent once");
+    check(n_capture == exp_capture, "no capture during the halt");
+
+    lead_read(DEV_BASE + 32'h38);
+    wait_lead_idle();
+    wait_trail_idle();
+
+    // A device read still waiting for a device store when the cores halt was never sent, so
+    // the rollback drops its retained entry and the replay sends it as a new read.
+    trail_run = 0;
+    lead_write(DEV_BASE + 32'h80, 32'h8080_8080);
+    lead_read(DEV_BASE + 32'h84);
+    wait_cycles(4);
+    check(!dev_reads.exists(DEV_BASE + 32'h84), "device read waits for the device store");
+    rcv.discard <= 1'b1;
+    rcv.busy    <= 1'b1;
+    foreach (lead_exp[i]) begin
+      if (lead_exp[i].fills) void'(lq_model.pop_back());
+      lead_exp[i].zero  = 1'b1;
+      lead_exp[i].fills = 1'b0;
+    end
+    wait_lead_idle();
+    wait_cycles(3);
+    rcv.flush <= 1'b1;
+    @(posedge clk);
+    rcv.flush <= 1'b0;
+    wait_cycles(20);
+    rcv.discard <= 1'b0;
+    rcv.busy    <= 1'b0;
+    rcv.replay  <= 1'b1;
+    wait_cycles(2);
+    check(!rcv.rp_left_read, "unsent device read not kept");
+    trail_run = 1;
+    lead_read(DEV_BASE + 32'h84);
+    wait_lead_idle();
+    rcv.replay_end <= 1'b1;
+    @(posedge clk);
+    rcv.replay_end <= 1'b0;
+    rcv.replay     <= 1'b0;
+    wait_trail_idle();
+    check(dev_reads[DEV_BASE+32'h84] == 1, "device read sent once, after the rollback");
+
+    // Trailing writes in lockstep are answered and dropped.
+    trail_write(32'h0000_7000, 8'h0F);
+    wait_cycles(6);
+    check(trail_b == 1 && split_writes == 0, "trailing write answered locally");
+
+    // SPLIT MODE
+    wait_cycles(10);
+    trail_run = 0;
+    cfg.cfg.mode <= MODE_SPLIT;
+    @(posedge clk);
+    lead_read(32'h0000_8000);
+    wait_lead_idle();
+    // Forwarded reads return the interconnect's whole data word.
+    trail_read(32'h0000_8004, 3'd2, 8'd0, -1, {pattern(32'h8004), pattern(32'h8000)}, OKAY);
+    trail_read(32'h0000_8001, 3'd2, 8'd0, -1, 64'h0, SLVERR);
+    trail_read(32'h0000_8008, 3'd2, 8'd0, -1, {pattern(32'h800C), pattern(32'h8008)}, OKAY);
+    trail_write(32'h0000_8010, 8'h0F);
+    trail_write(32'h0000_8014, 8'h03);
+    wait_cycles(20);
+    check(trail_exp.size() == 0, "split-mode trailing reads answered");
+    check(split_reads == 2, $sformatf("%0d reads forwarded, expected 2", split_reads));
+    check(split_writes == 1, $sformatf("%0d writes forwarded, expected 1", split_writes));
+    check(trail_b == 3, "split-mode trailing writes answered");
+
+    wait_cycles(10);
+    check(lead_b == exp_capture + 1, $sformatf("%0d lead write responses", lead_b));
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    wait (cycle == TIMEOUT);
+    $error("timeout");
+    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
+    $finish;
+  end
+
+endmodule

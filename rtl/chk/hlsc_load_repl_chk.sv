@@ -1,0 +1,364 @@
+// Assertions on the trailing port, the load-queue pointers and RAM, and the retained log.
+module hlsc_load_repl_chk
+  import hlsc_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input mode_e                       mode,
+    input logic                        discard,
+    input logic                        flush,
+    input logic                        replay,
+    // trailing AXI
+    input logic                        arvalid,
+    input logic                        arready,
+    input logic       [  AXI_ID_W-1:0] arid,
+    input logic       [    ADDR_W-1:0] araddr,
+    input logic       [           7:0] arlen,
+    input logic       [           2:0] arsize,
+    input logic                        rvalid,
+    input logic                        rready,
+    input logic       [  AXI_ID_W-1:0] rid,
+    input logic       [AXI_DATA_W-1:0] rdata,
+    input logic       [           1:0] rresp,
+    input logic                        rlast,
+    input logic                        awvalid,
+    input logic                        awready,
+    input logic       [  AXI_ID_W-1:0] awid,
+    input logic                        wvalid,
+    input logic                        wready,
+    input logic                        bvalid,
+    input logic                        bready,
+    input logic       [  AXI_ID_W-1:0] bid,
+    input logic       [           1:0] bresp,
+    // split master
+    input logic                        s_arvalid,
+    input logic                        s_arready,
+    input logic       [    ADDR_W-1:0] s_araddr,
+    input logic                        s_awvalid,
+    input logic                        s_awready,
+    input logic       [    ADDR_W-1:0] s_awaddr,
+    input logic                        s_wvalid,
+    input logic                        s_wready,
+    input logic       [AXI_DATA_W-1:0] s_wdata,
+    input logic                        s_rvalid,
+    input logic                        s_rready,
+    input logic                        s_bvalid,
+    input logic                        s_bready,
+    // load queue
+    input logic                        lq_room,
+    input logic                        lq_alloc,
+    input logic                        lq_fill,
+    input logic                        lq_alloc_se,
+    input logic       [  SE_PTR_W-1:0] lq_alloc_se_idx,
+    input logic                        lq_se_sent,
+    input logic       [  SE_PTR_W-1:0] lq_se_sent_idx,
+    input logic                        lq_se_resp,
+    input logic       [  SE_PTR_W-1:0] lq_se_resp_idx,
+    input logic                        lq_rp_valid,
+    input logic                        lq_rp_take,
+    input logic                        lq_rp_miss,
+    input logic                        lq_se_room,
+    input logic                        fault_valid,
+    input fault_src_e                  fault_src,
+    input logic       [     SEQ_W-1:0] fault_seq,
+    input logic                        fault_slot,
+    input logic       [    DIFF_W-1:0] fault_diff,
+    // internal state
+    input logic       [    LQ_PTR_W:0] alloc_q,
+    input logic       [    LQ_PTR_W:0] fill_q,
+    input logic       [    LQ_PTR_W:0] trail_q,
+    input logic       [    LQ_PTR_W:0] ver_q,
+    input logic       [    LQ_PTR_W:0] ver_d,
+    input logic                        ram_re,
+    input logic       [   $clog2(8):0] open_q,
+    input logic       [  SE_DEPTH-1:0] live_q,
+    input logic       [  SE_DEPTH-1:0] sent_q,
+    input logic       [  SE_DEPTH-1:0] filled_q,
+    input logic       [  SE_DEPTH-1:0] keep_q,
+    input logic       [  SE_DEPTH-1:0] orphan_q,
+    input logic       [    SE_PTR_W:0] se_head_q,
+    input logic       [    SE_PTR_W:0] se_tail_q,
+    input logic       [    SE_PTR_W:0] se_rp_q
+);
+
+  localparam int unsigned REF_DEPTH = 16;
+  localparam int unsigned REF_W = $clog2(REF_DEPTH);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  typedef logic [LQ_PTR_W:0] lq_ptr_t;
+  typedef logic [SE_PTR_W:0] se_ptr_t;
+
+  logic lockstep;
+  lq_ptr_t n_alloc;
+  lq_ptr_t n_fill;
+  lq_ptr_t n_trail;
+  se_ptr_t se_live_n;
+
+  assign lockstep = (mode != MODE_SPLIT);
+  assign n_alloc = alloc_q - ver_q;
+  assign n_fill = fill_q - ver_q;
+  assign n_trail = trail_q - ver_q;
+  assign se_live_n = se_tail_q - se_head_q;
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !arready && !awready && !wready && !rvalid &&
+      !bvalid && !s_arvalid && !s_awvalid && !s_wvalid && !fault_valid);
+
+  // Payload outputs are 0 from the first reset edge on.
+  a_reset_payload :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> rid == '0 && rdata == '0 && rresp == '0 &&
+      !rlast && bid == '0 && bresp == '0);
+
+  // TRAILING HANDSHAKES
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize}
+  ));
+
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      awid
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid);
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      {rid, rdata, rresp, rlast}
+  ));
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      {bid, bresp}
+  ));
+
+  // SPLIT MASTER
+  a_split_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_arvalid && !s_arready |=> s_arvalid && $stable(
+      s_araddr
+  ));
+
+  a_split_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_awvalid && !s_awready |=> s_awvalid && $stable(
+      s_awaddr
+  ));
+
+  a_split_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_wvalid && !s_wready |=> s_wvalid && $stable(
+      s_wdata
+  ));
+
+  a_split_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep |-> !s_arvalid && !s_awvalid && !s_wvalid && !s_rready);
+
+  a_split_r_route :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && s_rready |-> rvalid && rready);
+
+  a_split_b_route :
+  assert property (@(posedge clk) disable iff (!rst_n) s_bvalid && s_bready |-> bvalid && bready);
+
+  // LOAD-QUEUE POINTERS
+  a_ptr_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      n_trail <= n_fill && n_fill <= n_alloc && n_alloc <= lq_ptr_t'(LQ_DEPTH));
+
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_room == (n_alloc != lq_ptr_t'(LQ_DEPTH)));
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_alloc |-> lq_room);
+
+  a_fill_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_fill |-> fill_q != alloc_q);
+
+  a_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_re |-> trail_q != fill_q && lockstep);
+
+  a_ram_collide :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ram_re && lq_fill && (trail_q[LQ_PTR_W-1:0] == fill_q[LQ_PTR_W-1:0])));
+
+  a_no_alloc_split :
+  assert property (@(posedge clk) disable iff (!rst_n) !lockstep |-> !lq_alloc && !lq_alloc_se);
+
+  // Each entry is written once between its allocation and its release. A written entry
+  // stays marked until the verified pointer passes it.
+  logic [LQ_DEPTH-1:0] written;
+  lq_ptr_t kept_n;
+
+  assign kept_n = fill_q - ver_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      written <= '0;
+    end else begin
+      for (int i = 0; i < LQ_DEPTH; i++) begin
+        if (lq_ptr_t'(LQ_PTR_W'(i) - ver_d[LQ_PTR_W-1:0]) >= kept_n) written[i] <= 1'b0;
+      end
+      if (lq_fill) written[fill_q[LQ_PTR_W-1:0]] <= 1'b1;
+    end
+  end
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      lq_fill |-> !written[fill_q[LQ_PTR_W-1:0]]);
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      ram_re |-> written[trail_q[LQ_PTR_W-1:0]]);
+
+  // TRAILING READS
+  a_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q <= ($clog2(8) + 1)'(8));
+
+  logic [REF_DEPTH-1:0][AXI_ID_W-1:0] rd_ref_id;
+  logic [REF_DEPTH-1:0][7:0] rd_ref_len;
+  logic [REF_W:0] rd_ref_wr;
+  logic [REF_W:0] rd_ref_rd;
+  logic [7:0] rd_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ref_wr <= '0;
+      rd_ref_rd <= '0;
+      rd_beat   <= '0;
+    end else if (lockstep) begin
+      if (arvalid && arready) begin
+        rd_ref_id[rd_ref_wr[REF_W-1:0]]  <= arid;
+        rd_ref_len[rd_ref_wr[REF_W-1:0]] <= arlen;
+        rd_ref_wr                        <= rd_ref_wr + 1'b1;
+      end
+      if (rvalid && rready) begin
+        rd_beat <= rlast ? '0 : rd_beat + 8'd1;
+        if (rlast) rd_ref_rd <= rd_ref_rd + 1'b1;
+      end
+    end
+  end
+
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep && rvalid |-> rd_ref_wr != rd_ref_rd && rid == rd_ref_id[rd_ref_rd[REF_W-1:0]]);
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep && rvalid |-> rlast == (rd_beat == rd_ref_len[rd_ref_rd[REF_W-1:0]]));
+
+  a_b_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n) lockstep && bvalid |-> bresp == RESP_OKAY);
+
+  logic [REF_DEPTH-1:0][AXI_ID_W-1:0] wr_ref_id;
+  logic [REF_W:0] wr_ref_wr;
+  logic [REF_W:0] wr_ref_rd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ref_wr <= '0;
+      wr_ref_rd <= '0;
+    end else if (lockstep) begin
+      if (awvalid && awready) begin
+        wr_ref_id[wr_ref_wr[REF_W-1:0]] <= awid;
+        wr_ref_wr                       <= wr_ref_wr + 1'b1;
+      end
+      if (bvalid && bready) wr_ref_rd <= wr_ref_rd + 1'b1;
+    end
+  end
+
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep && bvalid |-> wr_ref_wr != wr_ref_rd && bid == wr_ref_id[wr_ref_rd[REF_W-1:0]]);
+
+  a_fault_src :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_valid |-> fault_src == FSRC_LOADADDR && lockstep && !discard);
+
+  a_fault_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_valid |-> fault_seq == '0 && !fault_slot && fault_diff == '0);
+
+  // RETAINED LOG
+  a_se_count :
+  assert property (@(posedge clk) disable iff (!rst_n) se_live_n <= se_ptr_t'(SE_DEPTH));
+
+  a_se_room :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_alloc_se |-> lq_se_room && lq_alloc);
+
+  a_se_alloc_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_alloc_se |-> lq_alloc_se_idx == se_tail_q[SE_PTR_W-1:0] && !orphan_q[lq_alloc_se_idx]);
+
+  a_se_alloc_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_alloc_se |-> !flush && !(keep_q != '0 && (lq_rp_miss || replay)));
+
+  a_se_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_se_sent |-> (live_q[lq_se_sent_idx] && !sent_q[lq_se_sent_idx]) ||
+      (lq_alloc_se && (lq_alloc_se_idx == lq_se_sent_idx)));
+
+  // A response belongs to a live entry that was sent and is not yet filled, or to one that
+  // was dropped while it was still on the way.
+  a_se_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_se_resp |-> (live_q[lq_se_resp_idx] && sent_q[lq_se_resp_idx] &&
+      !filled_q[lq_se_resp_idx]) || orphan_q[lq_se_resp_idx]);
+
+  a_se_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n) (orphan_q & live_q) == '0);
+
+  a_se_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) (keep_q & ~live_q) == '0);
+
+  // Kept entries are the newest, from the replay pointer to the tail.
+  logic [SE_DEPTH-1:0] keep_range;
+
+  always_comb begin
+    for (int i = 0; i < SE_DEPTH; i++) begin
+      keep_range[i] = se_ptr_t'(SE_PTR_W'(i) - se_rp_q[SE_PTR_W-1:0]) <
+          se_ptr_t'(se_tail_q - se_rp_q);
+    end
+  end
+
+  a_se_keep_range :
+  assert property (@(posedge clk) disable iff (!rst_n) keep_q != '0 |-> keep_q == keep_range);
+
+  // Reads are presented in order, so no unsent entry is older than a sent one.
+  logic [SE_DEPTH-1:0] older_unsent;
+
+  always_comb begin
+    for (int i = 0; i < SE_DEPTH; i++) begin
+      older_unsent[i] = 1'b0;
+      for (int j = 0; j < SE_DEPTH; j++) begin
+        if (live_q[j] && !sent_q[j] &&
+            (SE_PTR_W'(j - int'(se_head_q[SE_PTR_W-1:0])) <
+             SE_PTR_W'(i - int'(se_head_q[SE_PTR_W-1:0])))) begin
+          older_unsent[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_se_sent_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) (live_q & sent_q & older_unsent) == '0);
+
+  a_rp_take :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_rp_take |-> lq_rp_valid && replay);
+
+  // COVER
+  c_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) fault_valid);
+  c_orphan :
+  cover property (@(posedge clk) disable iff (!rst_n) orphan_q != '0);
+  c_keep :
+  cover property (@(posedge clk) disable iff (!rst_n) keep_q != '0);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !lq_room);
+  c_split_read :
+  cover property (@(posedge clk) disable iff (!rst_n) s_arvalid && s_arready);
+
+endmodule
