@@ -1,0 +1,29 @@
+# Times in picoseconds, loads in femtofarads.
+
+# CLOCK
+set clock_period 3000
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 60 [get_clocks clk]
+
+# PORT BUDGETS
+# Every port faces a flop of a core, the interconnect or the APB bridge, which takes 30
+# percent of the period on its side and leaves the rest to logic inside the block.
+set input_max  [expr {0.30 * $clock_period}]
+set input_min  50
+set output_max [expr {0.30 * $clock_period}]
+set output_min 50
+
+set inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $input_max  -clock clk $inputs
+set_input_delay  -min $input_min  -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 [all_outputs]
+
+# EXCEPTIONS
+# The interrupt lines are asynchronous to clk and enter through two-flop synchronizers, so
+# the path from the pin to the first flop carries no timing.
+set_false_path -from [get_ports {irq_in* nmi_in}]
