@@ -114,10 +114,7 @@ module hlsc_fault_mgr
   logic go_safe;
 
   always_comb begin
-    unique case (cfg.cfg.mode)
-      MODE_DETECT: go_safe = detect_hit;
-      default:     go_safe = perm_hit;
-    endcase
+    go_safe = (cfg.cfg.mode == MODE_DETECT) ? detect_hit : perm_hit;
   end
 
   always_ff @(posedge clk) begin

@@ -66,6 +66,9 @@ module hlsc_regs
 
   logic [31:0] rdata;
   access_e     access_type;
+  logic [7:0][BUCKET_W-1:0] bucket_table;
+  logic [7:0][BUCKET_W-1:0] thresh_table;
+  logic [7:0][LEAK_W-1:0]   leak_table;
   logic        in_bucket;
   logic        in_thresh;
   logic        in_leak;
@@ -74,18 +77,22 @@ module hlsc_regs
   logic [1:0]  region_index;
   logic [1:0]  region_field;
 
+  // Source tables padded to a power of two so that every index reads a defined entry
+  assign bucket_table = {{(8 - NUM_FSRC) * BUCKET_W{1'b0}}, fm.bucket};
+  assign thresh_table = {{(8 - NUM_FSRC) * BUCKET_W{1'b0}}, thresh_q};
+  assign leak_table   = {{(8 - NUM_FSRC) * LEAK_W{1'b0}}, leak_q};
   assign table_index  = apb_paddr[4:2];
   assign region_index = apb_paddr[5:4];
   assign region_field = apb_paddr[3:2];
-  assign in_bucket    = apb_paddr[11:5] == REG_BUCKET_BASE[11:5] && table_index < 3'(NUM_FSRC);
-  assign in_thresh    = apb_paddr[11:5] == REG_THRESH_BASE[11:5] && table_index < 3'(NUM_FSRC);
-  assign in_leak      = apb_paddr[11:5] == REG_LEAK_BASE[11:5] && table_index < 3'(NUM_FSRC);
+  assign in_bucket    = apb_paddr[11:5] == REG_BUCKET_BASE[11:5] && table_index != 3'd7;
+  assign in_thresh    = apb_paddr[11:5] == REG_THRESH_BASE[11:5] && table_index != 3'd7;
+  assign in_leak      = apb_paddr[11:5] == REG_LEAK_BASE[11:5] && table_index != 3'd7;
   assign in_region    = apb_paddr[11:6] == REG_REGION_BASE[11:6] && region_field != 2'd3;
 
   always_comb begin
     access_type = ACC_RO;
     rdata       = '0;
-    unique case (apb_paddr)
+    case (apb_paddr)
       REG_ID:            rdata = HLSC_ID_VALUE;
       REG_CTRL: begin
         access_type = ACC_RW;
@@ -132,16 +139,16 @@ module hlsc_regs
         access_type = ACC_NONE;
         if (in_bucket) begin
           access_type = ACC_RO;
-          rdata       = 32'(fm.bucket[table_index]);
+          rdata       = 32'(bucket_table[table_index]);
         end else if (in_thresh) begin
           access_type = ACC_RW;
-          rdata       = 32'(thresh_q[table_index]);
+          rdata       = 32'(thresh_table[table_index]);
         end else if (in_leak) begin
           access_type = ACC_RW;
-          rdata       = 32'(leak_q[table_index]);
+          rdata       = 32'(leak_table[table_index]);
         end else if (in_region) begin
           access_type = ACC_RW;
-          unique case (region_field)
+          case (region_field)
             2'd0:    rdata = region_q[region_index].base;
             2'd1:    rdata = region_q[region_index].mask;
             default: rdata = {31'd0, region_q[region_index].en};
@@ -164,9 +171,9 @@ module hlsc_regs
 
   always_comb begin
     value_ok = 1'b1;
-    unique case (apb_paddr)
+    case (apb_paddr)
       REG_CTRL:       value_ok = apb_pwdata[1:0] != 2'd3;
-      REG_LATENCY:    value_ok = apb_pwdata >= 32'(LAT_MIN) && apb_pwdata <= 32'(LAT_MAX);
+      REG_LATENCY:    value_ok = apb_pwdata >= LAT_MIN && apb_pwdata <= LAT_MAX;
       REG_WR_TIMEOUT: value_ok = apb_pwdata != '0 && apb_pwdata <= 32'(WR_TIMEOUT_MAX);
       default:        value_ok = 1'b1;
     endcase
@@ -278,7 +285,7 @@ module hlsc_regs
         leak_q[table_index] <= apb_pwdata[LEAK_W-1:0];
       end
       if (wr_region) begin
-        unique case (region_field)
+        case (region_field)
           2'd0:    region_q[region_index].base <= apb_pwdata;
           2'd1:    region_q[region_index].mask <= apb_pwdata;
           default: region_q[region_index].en <= apb_pwdata[0];
@@ -365,7 +372,7 @@ module hlsc_regs
   function automatic logic [STAT_W-1:0] saturating_add(input logic [STAT_W-1:0] value,
                                                        input logic [1:0] amount);
     logic [STAT_W:0] sum;
-    sum = {1'b0, value} + (STAT_W + 1)'(amount);
+    sum = {1'b0, value} + 33'(amount);
     return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
   endfunction
 

@@ -51,6 +51,7 @@
 #define HLSC_STATUS_SAFE         (1u << 2)
 #define HLSC_STATUS_ROLLBACK     (1u << 3)
 #define HLSC_STATUS_RESYNC       (1u << 4)
+#define HLSC_STATUS_REPLAY       (1u << 5)
 #define HLSC_STATUS_PENDING      (1u << 6)
 #define HLSC_STATUS_LATENCY_SHIFT 16u
 #define HLSC_STATUS_LATENCY_MASK (0x1FFu << 16)
