@@ -1,0 +1,668 @@
+package hlsc_tb_core_pkg;
+
+  import hlsc_pkg::*;
+  import hlsc_tb_base_pkg::*;
+  import hlsc_tb_iss_pkg::*;
+
+  localparam int unsigned SQ_DEPTH       = 4;   // post-commit store queue
+  localparam int unsigned HALT_LAG_LIMIT = 15;  // a halt request stops retirement within 16 cycles
+
+  // PINS SEEN BY THE MODEL
+  typedef struct packed {
+    logic                              fence_en;
+    logic [SEQ_W-1:0]                  fence_seq;
+    logic                              halt_req;
+    logic [1:0]                        sl_valid;
+    logic [1:0][SL_IDX_W-1:0]          sl_idx;
+    logic [1:0][XLEN-1:0]              sl_data;
+    logic [IRQ_W-1:0]                  irq;
+    logic                              nmi;
+    logic                              awready;
+    logic                              wready;
+    logic                              bvalid;
+    logic [AXI_ID_W-1:0]               bid;
+    logic [1:0]                        bresp;
+    logic                              arready;
+    logic                              rvalid;
+    logic [AXI_ID_W-1:0]               rid;
+    logic [AXI_DATA_W-1:0]             rdata;
+    logic [1:0]                        rresp;
+    logic                              rlast;
+  } hlsc_tb_core_in_t;
+
+  typedef struct packed {
+    logic [1:0]                        cmt_valid;
+    hlsc_tb_commit_t [1:0]             cmt;
+    logic                              halted;
+    logic                              awvalid;
+    logic [AXI_ID_W-1:0]               awid;
+    logic [ADDR_W-1:0]                 awaddr;
+    logic [2:0]                        awsize;
+    logic                              wvalid;
+    logic [AXI_DATA_W-1:0]             wdata;
+    logic [AXI_STRB_W-1:0]             wstrb;
+    logic                              bready;
+    logic                              arvalid;
+    logic [AXI_ID_W-1:0]               arid;
+    logic [ADDR_W-1:0]                 araddr;
+    logic [2:0]                        arsize;
+    logic                              rready;
+    logic                              probe_stall;
+    logic                              probe_sleep;
+  } hlsc_tb_core_out_t;
+
+  // FAULT INJECTION
+  typedef enum int unsigned {
+    FLD_PC,
+    FLD_NPC,
+    FLD_INSN,
+    FLD_RD,
+    FLD_RD_VAL,
+    FLD_ST_ADDR,
+    FLD_ST_DATA,
+    FLD_ST_STRB,
+    FLD_CSR_ADDR,
+    FLD_CSR_VAL,
+    FLD_CAUSE,
+    FLD_MTVAL,
+    FLD_MSTATUS
+  } hlsc_tb_field_e;
+
+  typedef struct packed {
+    hlsc_tb_field_e   field;
+    logic [XLEN-1:0]  mask;
+    logic             any_slot;
+    logic             slot;
+    logic             at_seq;    // only the record with this number
+    logic [SEQ_W-1:0] seq;
+  } hlsc_tb_trace_fault_t;
+
+  typedef struct packed {
+    longint unsigned after;       // records retired before the flip
+    logic [4:0]      index;
+    logic [4:0]      bit_index;
+  } hlsc_tb_flip_t;
+
+  function automatic hlsc_tb_commit_t flip_field(hlsc_tb_commit_t rec, hlsc_tb_field_e field,
+                                                 logic [XLEN-1:0] mask);
+    case (field)
+      FLD_PC:       rec.pc ^= mask;
+      FLD_NPC:      rec.npc ^= mask;
+      FLD_INSN:     rec.insn ^= mask;
+      FLD_RD:       rec.rd ^= mask[4:0];
+      FLD_RD_VAL:   rec.rd_val ^= mask;
+      FLD_ST_ADDR:  rec.st_addr ^= mask;
+      FLD_ST_DATA:  rec.st_data ^= mask;
+      FLD_ST_STRB:  rec.st_strb ^= mask[3:0];
+      FLD_CSR_ADDR: rec.csr_addr ^= mask[11:0];
+      FLD_CSR_VAL:  rec.csr_val ^= mask;
+      FLD_CAUSE:    rec.cause ^= mask;
+      FLD_MTVAL:    rec.mtval ^= mask;
+      default:      rec.mstatus ^= mask;
+    endcase
+    return rec;
+  endfunction
+
+  // KNOBS
+  // Set them while the core is in reset. The random stream restarts from seed
+  // at every reset, so a run repeats exactly.
+  class hlsc_tb_core_knobs;
+    int unsigned     seed = 1;
+    int unsigned     width_weight[3] = '{1, 2, 7};  // retirements per cycle: 0, 1, 2
+    int unsigned     stall_pct = 2;                 // chance per cycle that a stall starts
+    int unsigned     stall_max = 6;                 // longest stall in cycles
+    int unsigned     halt_lag_max = 4;              // cycles of retirement after a halt request
+    int unsigned     rready_pct = 100;
+    int unsigned     bready_pct = 100;
+    int unsigned     w_lag_pct = 0;                 // chance that W trails its AW
+    int unsigned     aw_lag_pct = 0;                // chance that AW trails its W
+    bit              random_ids = 1'b1;
+    bit              random_counters = 1'b1;        // counters start at a seed-dependent value
+    logic [XLEN-1:0] reset_pc = '0;
+
+    // Two retirements in every cycle that nothing holds
+    function void full_rate();
+      width_weight = '{0, 0, 1};
+      stall_pct    = 0;
+    endfunction
+
+    function void set_widths(int unsigned zero, int unsigned one, int unsigned two);
+      width_weight = '{zero, one, two};
+    endfunction
+  endclass
+
+  typedef enum int unsigned {
+    RET_DONE,
+    RET_WAIT,   // the core itself is not ready
+    RET_FENCE,  // held by the fence
+    RET_PORT    // held by the data port
+  } hlsc_tb_ret_e;
+
+  // REGISTRY
+  // Every model registers itself under its name when it is built.
+  typedef class hlsc_tb_core_model;
+
+  hlsc_tb_core_model core_models[string];
+
+  function automatic void register_core(hlsc_tb_core_model model);
+    if (core_models.exists(model.name)) $fatal(1, "core model %s registered twice", model.name);
+    core_models[model.name] = model;
+  endfunction
+
+  function automatic hlsc_tb_core_model core_model(string name);
+    if (!core_models.exists(name)) $fatal(1, "no core model named %s", name);
+    return core_models[name];
+  endfunction
+
+  // CORE MODEL
+  class hlsc_tb_core_model;
+    string                   name;
+    hlsc_tb_core_knobs       knobs;
+    hlsc_tb_iss              iss;
+    hlsc_tb_core_out_t       out;
+
+    local hlsc_tb_rng        rng;
+
+    // Retirement
+    local int unsigned       stall_left;
+    local int unsigned       delay_left;
+    local bit                sleeping;
+    local logic [SEQ_W-1:0]  last_retired;
+    local longint unsigned   retired;
+    local longint unsigned   stall_cycles;
+
+    // Halt and state load
+    local bit                halt_seen;
+    local bit                halting;
+    local bit                halted;
+    local bit                loaded;
+    local int unsigned       halt_lag;
+
+    // Load at the current boundary
+    local bit                load_open;
+    local bit                ar_pending;
+    local bit                r_pending;
+    local bit                load_done;
+    local logic [XLEN-1:0]   load_word;
+    local bit                load_error;
+    local hlsc_tb_access_t   load_access;
+    local logic [AXI_ID_W-1:0] load_id;
+
+    // Post-commit store queue, head on the write channel
+    local hlsc_tb_access_t   store_queue[$];
+    local bit                write_open;
+    local bit                aw_done;
+    local bit                w_done;
+    local int unsigned       w_lag;
+    local int unsigned       aw_lag;
+    local logic [AXI_ID_W-1:0] write_id;
+    local logic [AXI_DATA_W-1:0] write_data;
+    local logic [AXI_ID_W-1:0] b_wait[$];
+    local longint unsigned   write_errors;
+
+    // Injected faults, and what they changed so that a checker can undo it
+    local hlsc_tb_trace_fault_t trace_faults[$];
+    local logic [AXI_DATA_W-1:0] write_corruption[$];
+    local hlsc_tb_commit_t   true_records[longint unsigned];
+    local logic [AXI_DATA_W-1:0] write_masks[longint unsigned];
+    local hlsc_tb_flip_t     flips[$];
+    local longint unsigned   writes_started;
+
+    function new(string name, int unsigned seed);
+      this.name  = name;
+      knobs      = new();
+      knobs.seed = seed;
+      iss        = new();
+      rng        = new(seed);
+      out        = '0;
+      reset();
+      register_core(this);
+    endfunction
+
+    // STATE ACCESS
+    function hlsc_tb_arch_state state();
+      return iss.st.copy();
+    endfunction
+
+    function logic [SEQ_W-1:0] next_seq();
+      return iss.st.next_seq;
+    endfunction
+
+    function logic [SEQ_W-1:0] last_seq();
+      return last_retired;
+    endfunction
+
+    function bit is_halted();
+      return halted;
+    endfunction
+
+    function bit is_sleeping();
+      return sleeping;
+    endfunction
+
+    // A read is out for the next boundary, so that record retires before any interrupt
+    function bit load_in_flight();
+      return load_open;
+    endfunction
+
+    function longint unsigned retired_records();
+      return retired;
+    endfunction
+
+    function longint unsigned stalled_cycles();
+      return stall_cycles;
+    endfunction
+
+    function longint unsigned write_error_responses();
+      return write_errors;
+    endfunction
+
+    // FAULT INJECTION
+    // A reset drops every request not yet used.
+    function void flip_register_bit(int unsigned index, int unsigned bit_index);
+      if (index == 0 || index > 31 || bit_index > 31) begin
+        tb_error($sformatf("%s: no register bit x%0d[%0d]", name, index, bit_index));
+        return;
+      end
+      iss.st.x[index][bit_index] = ~iss.st.x[index][bit_index];
+      flips.push_back('{after: retired, index: 5'(index), bit_index: 5'(bit_index)});
+    endfunction
+
+    // Next record on the trace (in slot 0 or 1, or either for slot < 0) shows the
+    // field XORed with mask. The architectural state is not touched.
+    function void corrupt_record(hlsc_tb_field_e field, logic [XLEN-1:0] mask, int slot = -1);
+      hlsc_tb_trace_fault_t fault;
+      fault          = '0;
+      fault.field    = field;
+      fault.mask     = mask;
+      fault.any_slot = slot < 0;
+      fault.slot     = slot == 1;
+      trace_faults.push_back(fault);
+    endfunction
+
+    function void corrupt_record_at(logic [SEQ_W-1:0] seq, hlsc_tb_field_e field,
+                                    logic [XLEN-1:0] mask);
+      hlsc_tb_trace_fault_t fault;
+      fault          = '0;
+      fault.field    = field;
+      fault.mask     = mask;
+      fault.any_slot = 1'b1;
+      fault.at_seq   = 1'b1;
+      fault.seq      = seq;
+      trace_faults.push_back(fault);
+    endfunction
+
+    function void delay_retirement(int unsigned cycles);
+      delay_left += cycles;
+    endfunction
+
+    // Next write on the bus carries its data XORed with mask, the record stays right
+    function void corrupt_next_write(logic [AXI_DATA_W-1:0] mask);
+      write_corruption.push_back(mask);
+    endfunction
+
+    // RECORD OF INJECTED FAULTS
+    // Record number n is the n-th retired since reset, counted from 0.
+    function bit true_record(longint unsigned number, output hlsc_tb_commit_t rec);
+      rec = '0;
+      if (!true_records.exists(number)) return 0;
+      rec = true_records[number];
+      return 1;
+    endfunction
+
+    // Mask XORed into the data of the n-th write since reset
+    function logic [AXI_DATA_W-1:0] write_mask(longint unsigned number);
+      return write_masks.exists(number) ? write_masks[number] : '0;
+    endfunction
+
+    // Oldest register flip made after the given number of retirements
+    function bit take_flip(longint unsigned records, output hlsc_tb_flip_t flip);
+      flip = '0;
+      if (flips.size() == 0 || flips[0].after != records) return 0;
+      flip = flips.pop_front();
+      return 1;
+    endfunction
+
+    // RESET
+    function void reset();
+      logic [63:0] cycle_start;
+      logic [63:0] instret_start;
+      rng.reseed(knobs.seed);
+      cycle_start   = knobs.random_counters ? {32'd0, rng.next()} : '0;
+      instret_start = knobs.random_counters ? {48'd0, 16'(rng.next())} : '0;
+      iss.reset(knobs.reset_pc, cycle_start, instret_start);
+      stall_left   = 0;
+      delay_left   = 0;
+      sleeping     = 1'b0;
+      last_retired = '1;
+      retired      = 0;
+      stall_cycles = 0;
+      halt_seen    = 1'b0;
+      halting      = 1'b0;
+      halted       = 1'b0;
+      loaded       = 1'b0;
+      halt_lag     = 0;
+      load_open    = 1'b0;
+      ar_pending   = 1'b0;
+      r_pending    = 1'b0;
+      load_done    = 1'b0;
+      load_word    = '0;
+      load_error   = 1'b0;
+      load_access  = '0;
+      load_id      = '0;
+      store_queue.delete();
+      write_open   = 1'b0;
+      aw_done      = 1'b0;
+      w_done       = 1'b0;
+      w_lag        = 0;
+      aw_lag       = 0;
+      write_id     = '0;
+      write_data   = '0;
+      b_wait.delete();
+      write_errors = 0;
+      trace_faults.delete();
+      write_corruption.delete();
+      true_records.delete();
+      write_masks.delete();
+      flips.delete();
+      writes_started = 0;
+      out          = '0;
+    endfunction
+
+    // RISING EDGE
+    // Takes the handshakes of the cycle that ends.
+    function void sample(logic rst_n, hlsc_tb_core_in_t pins);
+      if (!rst_n) begin
+        reset();
+        return;
+      end
+      iss.tick();
+
+      // A write response may only follow a write accepted at an earlier edge
+      if (pins.bvalid && out.bready) take_write_response(pins);
+      if (pins.rvalid && out.rready) take_read_response(pins);
+
+      if (out.arvalid && pins.arready) begin
+        ar_pending = 1'b0;
+        r_pending  = 1'b1;
+      end
+
+      if (out.awvalid && pins.awready) aw_done = 1'b1;
+      if (out.wvalid && pins.wready) w_done = 1'b1;
+      if (write_open && aw_done && w_done) begin
+        b_wait.push_back(write_id);
+        void'(store_queue.pop_front());
+        write_open = 1'b0;
+        aw_done    = 1'b0;
+        w_done     = 1'b0;
+      end
+    endfunction
+
+    local function void take_read_response(hlsc_tb_core_in_t pins);
+      if (!r_pending) begin
+        tb_error($sformatf("%s: read response with no read in flight", name));
+        return;
+      end
+      if (pins.rid != load_id)
+        tb_error($sformatf("%s: read response ID %h, read had %h", name, pins.rid, load_id));
+      if (!pins.rlast) tb_error($sformatf("%s: single-beat read answered without RLAST", name));
+      load_word  = load_access.addr[2] ? pins.rdata[63:32] : pins.rdata[31:0];
+      load_error = pins.rresp[1];
+      r_pending  = 1'b0;
+      load_done  = 1'b1;
+    endfunction
+
+    local function void take_write_response(hlsc_tb_core_in_t pins);
+      foreach (b_wait[i]) begin
+        if (b_wait[i] == pins.bid) begin
+          b_wait.delete(i);
+          if (pins.bresp[1]) write_errors++;
+          return;
+        end
+      end
+      tb_error($sformatf("%s: write response ID %h matches no accepted write", name, pins.bid));
+    endfunction
+
+    // FALLING EDGE
+    // Decides this cycle's outputs from the registered inputs of the same cycle.
+    function hlsc_tb_core_out_t drive(logic rst_n, hlsc_tb_core_in_t pins);
+      out.cmt_valid   = '0;
+      out.cmt         = '0;
+      out.probe_stall = 1'b0;
+      if (!rst_n) begin
+        out = '0;
+        return out;
+      end
+      iss.irq = pins.irq;
+      iss.nmi = pins.nmi;
+
+      load_state(pins);
+      follow_halt(pins);
+      retire_cycle(pins);
+      drive_read();
+      drive_write();
+      out.rready = rng.chance(knobs.rready_pct);
+      out.bready = rng.chance(knobs.bready_pct);
+
+      if (halting && !halted && drained()) halted = 1'b1;
+      out.halted      = halted;
+      out.probe_sleep = sleeping;
+      return out;
+    endfunction
+
+    local function bit drained();
+      return store_queue.size() == 0 && !ar_pending && !r_pending && b_wait.size() == 0;
+    endfunction
+
+    // HALT AND STATE LOAD
+    local function void load_state(hlsc_tb_core_in_t pins);
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!pins.sl_valid[slot]) continue;
+        if (!halted) begin
+          tb_error($sformatf("%s: state load to index %0d while not halted", name,
+                             pins.sl_idx[slot]));
+          continue;
+        end
+        if (!iss.st.set(pins.sl_idx[slot], pins.sl_data[slot]))
+          tb_error($sformatf("%s: state load to unknown index %0d", name, pins.sl_idx[slot]));
+        loaded = 1'b1;
+      end
+    endfunction
+
+    // A halt request ends a WFI sleep. A state load starts a new path, so an
+    // unretired load result is dropped on resume. Without one, the core carries
+    // on as it was.
+    local function void follow_halt(hlsc_tb_core_in_t pins);
+      if (pins.halt_req) begin
+        sleeping = 1'b0;
+        if (!halt_seen) begin
+          halt_seen = 1'b1;
+          halt_lag  = rng.range(0, knobs.halt_lag_max < HALT_LAG_LIMIT ?
+                                   knobs.halt_lag_max : HALT_LAG_LIMIT);
+        end
+        if (!halting) begin
+          if (halt_lag == 0) halting = 1'b1;
+          else halt_lag--;
+        end
+      end else if (halt_seen) begin
+        if (halted && loaded) begin
+          load_open    = 1'b0;
+          load_done    = 1'b0;
+          last_retired = iss.st.next_seq - 1'b1;
+        end
+        halt_seen = 1'b0;
+        halting   = 1'b0;
+        halted    = 1'b0;
+        loaded    = 1'b0;
+      end
+    endfunction
+
+    // RETIREMENT
+    local function int unsigned draw_width();
+      if (delay_left > 0) begin
+        delay_left--;
+        return 0;
+      end
+      if (stall_left > 0) begin
+        stall_left--;
+        return 0;
+      end
+      if (knobs.stall_pct != 0 && rng.chance(knobs.stall_pct)) begin
+        stall_left = rng.range(1, knobs.stall_max) - 1;
+        return 0;
+      end
+      return rng.pick(knobs.width_weight);
+    endfunction
+
+    // The probe counts a cycle in which a record was due and the fence, or a
+    // read or write the port does not accept in this cycle, held it. Cycles
+    // with a halt request are not counted.
+    local function void retire_cycle(hlsc_tb_core_in_t pins);
+      int unsigned  width;
+      hlsc_tb_ret_e status;
+      width = draw_width();
+      if (halting) width = 0;
+      for (int slot = 0; slot < width; slot++) begin
+        status = retire_one(pins, slot);
+        if (status != RET_DONE) begin
+          out.probe_stall = status inside {RET_FENCE, RET_PORT} && !pins.halt_req;
+          break;
+        end
+      end
+      if (out.probe_stall) stall_cycles++;
+    endfunction
+
+    // The outputs still show the previous cycle's requests, minus what the last
+    // rising edge accepted.
+    local function bit read_held(hlsc_tb_core_in_t pins);
+      return ar_pending && !pins.arready;
+    endfunction
+
+    local function bit write_held(hlsc_tb_core_in_t pins);
+      return (write_open && out.awvalid && !aw_done && !pins.awready) ||
+             (write_open && out.wvalid && !w_done && !pins.wready);
+    endfunction
+
+    local function hlsc_tb_ret_e retire_one(hlsc_tb_core_in_t pins, int slot);
+      hlsc_tb_access_t access;
+      hlsc_tb_commit_t rec;
+      bit              fence_open;
+
+      fence_open = !pins.fence_en || seq_at_or_before(iss.st.next_seq, pins.fence_seq);
+
+      if (sleeping) begin
+        if (!iss.wake_pending()) return RET_WAIT;
+        sleeping = 1'b0;
+      end
+
+      // A load whose read is out owns this boundary
+      if (load_open) begin
+        if (!load_done) return read_held(pins) ? RET_PORT : RET_WAIT;
+        if (!fence_open) return RET_FENCE;
+        load_open = 1'b0;
+        load_done = 1'b0;
+        emit(slot, iss.execute(load_word, load_error));
+        return RET_DONE;
+      end
+
+      if (!fence_open) return RET_FENCE;
+
+      if (iss.nmi_pending() || iss.irq_pending()) begin
+        emit(slot, iss.interrupt());
+        return RET_DONE;
+      end
+
+      access = iss.next_access();
+      if (access.kind == ACC_LOAD) begin
+        if (store_queue.size() != 0) return write_held(pins) ? RET_PORT : RET_WAIT;
+        start_read(access);
+        return RET_WAIT;
+      end
+      if (access.kind == ACC_STORE && store_queue.size() >= SQ_DEPTH)
+        return write_held(pins) ? RET_PORT : RET_WAIT;
+
+      rec = iss.execute('0, 1'b0);
+      if (!rec.trap && rec.st_we) store_queue.push_back(access);
+      if (!rec.trap && rec.insn == INSN_WFI) sleeping = 1'b1;
+      emit(slot, rec);
+      return RET_DONE;
+    endfunction
+
+    local function void emit(int slot, hlsc_tb_commit_t rec);
+      foreach (trace_faults[i]) begin
+        hlsc_tb_trace_fault_t fault;
+        fault = trace_faults[i];
+        if ((fault.any_slot || fault.slot == slot[0]) &&
+            (!fault.at_seq || fault.seq == rec.seq)) begin
+          true_records[retired] = rec;
+          rec = flip_field(rec, fault.field, fault.mask);
+          trace_faults.delete(i);
+          break;
+        end
+      end
+      out.cmt_valid[slot] = 1'b1;
+      out.cmt[slot]       = rec;
+      last_retired        = rec.seq;
+      retired++;
+    endfunction
+
+    // DATA PORT
+    local function logic [AXI_ID_W-1:0] random_id();
+      logic [31:0] bits;
+      if (!knobs.random_ids) return '0;
+      bits = rng.next();
+      return bits[AXI_ID_W-1:0];
+    endfunction
+
+    local function void start_read(hlsc_tb_access_t access);
+      load_open   = 1'b1;
+      ar_pending  = 1'b1;
+      load_access = access;
+      load_id     = random_id();
+    endfunction
+
+    local function void drive_read();
+      out.arvalid = ar_pending;
+      out.arid    = load_id;
+      out.araddr  = load_access.addr;
+      out.arsize  = {1'b0, load_access.size};
+    endfunction
+
+    local function void drive_write();
+      hlsc_tb_access_t head;
+      if (store_queue.size() == 0) begin
+        out.awvalid = 1'b0;
+        out.wvalid  = 1'b0;
+        return;
+      end
+      head = store_queue[0];
+      if (!write_open) begin
+        write_open = 1'b1;
+        write_id   = random_id();
+        w_lag      = (knobs.w_lag_pct != 0 && rng.chance(knobs.w_lag_pct)) ? rng.range(1, 3) : 0;
+        aw_lag     = (w_lag == 0 && knobs.aw_lag_pct != 0 && rng.chance(knobs.aw_lag_pct)) ?
+                     rng.range(1, 3) : 0;
+        write_data = head.addr[2] ? {head.data, 32'd0} : {32'd0, head.data};
+        if (write_corruption.size() != 0) begin
+          write_masks[writes_started] = write_corruption.pop_front();
+          write_data ^= write_masks[writes_started];
+        end
+        writes_started++;
+      end
+      if (aw_lag > 0) begin
+        aw_lag--;
+        out.awvalid = 1'b0;
+      end else out.awvalid = !aw_done;
+      out.awid    = write_id;
+      out.awaddr  = head.addr;
+      out.awsize  = {1'b0, head.size};
+      out.wdata   = write_data;
+      out.wstrb   = head.addr[2] ? {head.strb, 4'd0} : {4'd0, head.strb};
+      if (w_lag > 0) begin
+        w_lag--;
+        out.wvalid = 1'b0;
+      end else out.wvalid = !w_done;
+    endfunction
+  endclass
+
+endpackage
