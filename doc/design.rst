@@ -1,0 +1,599 @@
+Henrietta-LSC design
+====================
+
+Each commit trace enters through a ``trace_in`` of its own. The lead records wait in the
+shim FIFO while the trailing records collect in a second FIFO of the same design. The
+compare takes both heads at the deadline. Verified records advance the shadow state, release
+stores, free load-queue entries and retire interrupt events. Faults go to the fault manager,
+which asks the recovery sequencer for a rollback or sets the safe state. The top level holds
+no logic and only adapts the flat ports to the unit interfaces.
+
+Block overview
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 30 16
+
+   * - unit
+     - job
+     - storage
+     - pipeline stages
+   * - ``hlsc_trace_in`` (two)
+     - Registers, numbers, classifies, packs and stamps the commit slots.
+     - Two 222-bit records and counters in flops.
+     - 1
+   * - ``hlsc_rec_fifo`` (two)
+     - Lead shim and trailing buffer, two records in and two out a cycle.
+     - Two RAM banks of 256 x 222 bits, ten records in flops.
+     - RAM read 1, bypass 0
+   * - ``hlsc_compare``
+     - Timebase, deadline, field and write checks, verify bus, faults, shim limit.
+     - Two verified records, fault record, hold counter.
+     - 1 (D - 1 to D)
+   * - ``hlsc_checkpoint``
+     - Shadow of the verified state, read by state-load index.
+     - 38 x 32 bits plus PC and numbers, about 1,300 flops.
+     - 1
+   * - ``hlsc_store_buf``
+     - Gated store buffer, write check, release, response errors, byte merge.
+     - 160 x 72 bits in flops, release register, merge stages.
+     - capture 1, release 1, merge 3
+   * - ``hlsc_lead_port``
+     - AXI slave of the lead core, with write capture, read order, merge and replay.
+     - Eight read slots, 16 sent entries, AW, W and B queues.
+     - AR 0, R 1
+   * - ``hlsc_load_repl``
+     - Load queue, trailing AXI slave, retained side-effecting reads, split routing.
+     - 256 x 78-bit RAM, 16 retained reads, trailing queues in flops.
+     - trailing serve 2
+   * - ``hlsc_axi_mux``
+     - AXI master to the interconnect.
+     - Two-entry skid buffer per channel, four-entry write order.
+     - 1, lead R 0
+   * - ``hlsc_irq_sync``
+     - Synchronizers, lead presentation, event log, delivery, trailing fence.
+     - Eight 23-bit events, pointers, latches.
+     - sync 2, output 1
+   * - ``hlsc_recovery``
+     - Rollback, resync and safe-state sequencer, lead fence, state load.
+     - State, counters, registered commands.
+     - 1
+   * - ``hlsc_fault_mgr``
+     - Leaky buckets, transient or permanent decision, safe state, first fault.
+     - Seven 8-bit buckets and 16-bit leak counters.
+     - 1
+   * - ``hlsc_regs``
+     - APB4 registers, active configuration, statistics, ``fault_irq``.
+     - Configuration, status and counters in flops.
+     - 1
+
+Two wrappers stand beside the units. ``hlsc_ram_1r1w`` holds the RAMs and ``hlsc_sync`` is
+the two-flop synchronizer. Assertions sit in checker modules bound to each unit.
+
+How the units meet
+~~~~~~~~~~~~~~~~~~
+
+- ``lead_rec``, ``trail_rec`` (``hlsc_rec_if``) carry numbered records out of ``trace_in``.
+- ``lead_head``, ``trail_head`` (``hlsc_head_if``) show the two oldest FIFO records.
+- ``time_bus`` (``hlsc_time_if``) carries ``now`` from the compare.
+- ``verify_bus`` (``hlsc_verify_if``) carries up to two verified lead records a cycle.
+- ``cmp_fault``, ``repl_fault``, ``rcv_fault`` (``hlsc_fault_if``) report faults.
+- ``wchk_bus`` (``hlsc_wchk_if``) offers the two oldest held writes to the compare.
+- ``sbw_bus`` (``hlsc_sbw_if``) captures a completed lead write into the store buffer.
+- ``merge_bus`` (``hlsc_merge_if``) asks the store buffer for a byte snapshot.
+- ``rd_bus`` (``hlsc_rd_if``) carries lead reads to the mux and their data back.
+- ``wr_bus`` (``hlsc_wr_if``) carries released writes to the mux and their responses back.
+- ``lq_bus`` (``hlsc_lq_if``) allocates and fills load-queue entries and offers replays.
+- ``werr_bus`` (``hlsc_werr_if``) reports an error response to a released write.
+- ``fence_bus`` (``hlsc_fence_if``) gathers the reasons to close the lead fence.
+- ``shadow_bus`` (``hlsc_shadow_if``) reads the shadow for the state load.
+- ``fm_bus`` (``hlsc_fm_if``) carries the fault manager's decisions and records.
+- ``rcv_bus`` (``hlsc_rcv_if``) carries the recovery commands and the replay reports.
+- ``ctl_bus`` (``hlsc_ctl_if``) carries the resync handshake, status and statistics.
+- ``cfg_bus`` (``hlsc_cfg_if``) carries the active configuration from the registers.
+- ``lead_axi``, ``trail_axi``, ``mem_axi`` (``hlsc_axi_if``) are the three AXI4 ports.
+- ``split_axi`` (``hlsc_axi_if``) carries the trailing traffic to the mux in split mode.
+
+Trace ingress
+-------------
+
+``hlsc_trace_in`` is instantiated once per core, and both instances behave alike. Each slot
+is classified from its trap flag, opcode and instruction word, and packed into
+``hlsc_rec_t`` (222 bits). Fields that a kind of record does not use are cleared, so stale
+lanes of the commit port cannot reach the compare. A store keeps its address in ``val`` and
+its data, masked by the strobe, in ``npc``. A trap record keeps mstatus in ``insn``, mcause
+in ``val`` and mtval in ``csr_val``.
+
+The commit port is registered once. Valid slots are compacted, so slot 1 alone is taken as
+the older record even though the port protocol forbids it (the bound checker flags it).
+Numbers come from a 16-bit counter that is reloaded from ``seq_value`` on ``seq_load``. The
+stamp is not kept in the output register. It is ``now`` in the cycle the record sits there,
+so a record on the commit port in cycle P carries ``now`` of P + 1. ``last_seq`` is
+registered, and ``peek_last_seq`` already includes the commit port of the current cycle.
+The fences use the latter so that they follow a retirement one cycle later.
+
+Record FIFO
+-----------
+
+``hlsc_rec_fifo`` serves as the lead shim and as the trailing buffer. The RAM is split into
+two banks of 256 words by pointer parity. The write pointer is loaded with the sequence
+number at a state load, so the bank is the sequence parity, and the two records written or
+read in one cycle always fall in different banks.
+
+Behind the RAM sit the fetched pair and eight head flops. The fetched pair is either the
+registered RAM output or a forward register, which takes a record that was fetched in its
+arrival cycle. Reads are issued whenever the head flops have room, so the RAM holds records
+only while the flops are nearly full, and the head always shows the two oldest records. In
+split mode the FIFO accepts nothing.
+
+The pipeline has three paths:
+
+- A record that arrives while the RAM holds nothing unread skips the RAM and is loaded into
+  the forward register of its bank.
+- A RAM read takes one cycle, and the fetched pair joins the head flops in the next cycle.
+- When nothing is held, the record leaving ``trace_in`` is shown on the head in the same
+  cycle. This bypass lets a trailing record that retires L - 1 cycles after its lead
+  record still meet its deadline.
+
+The registered 11-bit ``count`` covers both RAM banks and the ten flop records.
+
+Hazards:
+
+- A read of the word written in the same cycle is undefined on the macros. It cannot occur,
+  because a word is read only after the cycle it was written in, and a record that is
+  wanted in its arrival cycle is forwarded instead of written.
+- The FIFO has no full check. The lead fence protects the shim (see the compare), and
+  the trailing fence keeps the trailing buffer behind the lead.
+- ``flush`` empties the FIFO, and ``seq_load`` one cycle later realigns both pointers with
+  the loaded number.
+
+Compare
+-------
+
+``hlsc_compare`` owns the timebase, a free-running 16-bit ``now``, and evaluates up to two
+pairs a cycle in sequence order at the heads of both FIFOs.
+
+The lead record retired in cycle P has its deadline at D = P + 1 + L. A registered cut
+value (``now`` + 1 - L) makes it due in cycle D - 1, where the pair is evaluated. Pops,
+store-buffer takes and the hold decision are driven in D - 1. The verify bus and the fault
+report are registered and appear in D. Pair 1 is evaluated only when pair 0 passes, and a
+fault on pair 1 leaves pair 0 verified.
+
+Each pair is checked in this order:
+
+1. Timing. The trailing record must be on the head and carry a stamp no later than the
+   lead stamp plus L - 1. Otherwise it is a timing fault.
+2. Fields. kind, trap_kind, laf, pc, insn, npc, rd, val, strb and the CSR group are
+   compared, and the result is the 8-bit DIFF mask. val is left out when the lead record
+   has cnt_rd set.
+3. Lead write. A lead store needs the write offered by the store buffer. If no write is
+   there yet, the pair is held. A write that differs in address, strobe or a byte under the
+   strobe, or that has an illegal form, is a lead-bus fault.
+
+A hold stops evaluation at that record. ``held_q`` keeps its due state, because the stamp
+window can pass while it waits. ``hold_count`` counts only cycles in which the store buffer
+has room, and reaching WR_TIMEOUT turns the hold into a lead-bus fault. Timing is judged
+from the stamps, so a record evaluated late behind a hold gets the verdict it would have
+had at its deadline. After the first fault ``stop_q`` blocks evaluation until the flush.
+
+The shim limit ``shim_full`` is registered from the registered head count and closes the
+lead fence one cycle later. The threshold is 512 records. At L = 256 without a hold a record
+is counted for L - 1 cycles, so the shim holds 510. Three cycles of commits (count, flag and
+fence registers) can still enter after the threshold, and the ten flop records take them.
+
+Checkpoint
+----------
+
+``hlsc_checkpoint`` keeps x1 to x31, the seven key CSRs, the resume PC, the next and the
+last verified sequence numbers and the NMI-in-service bit in flops. In lockstep it applies
+the verify bus, and in split mode the lead records as they leave ``trace_in``.
+
+Both records of a cycle are applied together, and slot 1 wins on the same register or CSR. A
+trap record writes mstatus, mepc, mcause and mtval from its overlaid fields. The NMI bit is
+walked in slot order, so an NMI trap and an MRET in one cycle leave the value of the younger
+one. The resume PC is the next PC of the youngest record, or PC + 4 for a store. Until the
+first record is applied it is the PC of lead record 0, so a rollback before any verification
+restarts both cores where they began. The read port is combinational and returns two entries
+a cycle by state-load index.
+
+Store buffer
+------------
+
+``hlsc_store_buf`` is one circular array of 160 entries. An entry is ``hlsc_wr_t`` (address,
+data, strobe and the illegal-form bit, 69 bits) with valid, held and side-effecting flags.
+The head pointer marks the oldest entry not yet answered, issue the oldest verified entry
+not yet sent, ver[0] to ver[3] the oldest held entry and the three after it, and tail the
+next entry to write. The held, ready, outstanding and total counts are kept in registers,
+so no pointer difference has to wrap at 160. Indexed reads of the array are and-or trees
+over the 160 slots, because the depth is not a power of two.
+
+Capture. A completed lead write is captured whenever an entry is free, so the store buffer
+stalls the write channel only when all 160 are in use. An illegal write is captured with
+``bad`` set, so that the compare can flag it at its record.
+
+Write check. The two oldest held entries are offered to the compare from registers. The
+next pair is chosen from the current pair, the entries read ahead at ver[2] and ver[3] and
+the write captured in this cycle, according to the number taken. This keeps the array read
+out of the compare path and allows two takes a cycle.
+
+Release. Taken entries move from held to ready at the end of D - 1. One ready entry a cycle
+is loaded into the release register, with the size derived from the strobe and the data
+and strobe placed in the lane of address bit 2. A store whose record verifies in D reaches
+``m_axi_aw*`` in D + 2 at the earliest, and leaves the array when its response returns. An
+illegal entry is not sent. It leaves once it is the oldest and nothing is outstanding. An
+error response is registered on ``werr`` with the address of the head entry.
+
+Cut. A flush in lockstep returns the tail to the oldest held entry left after that cycle's
+takes, and clears the held entries. Verified and outstanding entries keep draining. Split
+mode has no held entries and no cut.
+
+Fence. ``pend`` counts lead store records that have left ``trace_in`` minus the writes
+captured. ``sb_full`` closes the lead fence when the free entries fall below pend + 8. The
+eight spare entries cover the stores that the fence can no longer stop, so a hold on a
+missing write always ends or times out. ``sb_empty`` and ``sb_written`` serve the resync
+drain, and ``se_busy`` is high while any valid entry is side-effecting.
+
+Merge. ``hlsc_store_buf_merge`` returns a snapshot three cycles after the request:
+
+1. Address compare. The word address is compared with each valid legal entry, per byte
+   lane under its strobe, and with the write captured in the same cycle. The 4 x 160 hit
+   bits are registered.
+2. Youngest select. Per lane, a balanced tree finds the highest hit below the tail and the
+   highest at or above it. Entries below the tail are younger, so that half wins.
+3. Byte mux. Each lane takes the byte of its chosen entry, or of the same-cycle write when
+   that one hit.
+
+Hazards of the merge:
+
+- A write captured in the request cycle is not yet in the array. It is compared on a
+  separate path and wins over the array.
+- A slot that is answered after the request and written again before stage 3 would return
+  the new data. The old data and index of the slot written in the previous cycle are kept,
+  and stage 3 uses them in that case.
+- Stores captured after the request are younger than the read and are not seen. The lead
+  port sends a read only after all older writes have been captured.
+
+Lead port
+---------
+
+``hlsc_lead_port`` contains the write side ``hlsc_lead_port_wr``, the read side
+``hlsc_lead_port_rd`` and ``hlsc_lead_port_region``, a combinational match against four base
+and mask pairs. It counts accepted reads for the resync and flags stalls for STAT_STALL.
+
+Write side. AW and W each have a two-entry queue, so either may lead by two writes. A write
+completes on beat AWLEN + 1 whatever WLAST says, and only its first beat is kept, so a
+malformed burst does not put later writes out of step. The completed write is offered to
+the store buffer in the next cycle with its form and region flag. Its OKAY response is
+offered in the same cycle when nothing older waits, and otherwise waits in a four-entry B
+queue. During a rollback halt writes are accepted, answered and dropped, so the store buffer
+cannot hold up a halt.
+
+Read side. Eight slots hold the accepted reads until their last R beat is taken. A read is
+accepted while a slot is free, in lockstep while a load-queue entry is free, and for a new
+side-effecting read while a retained entry is free. At acceptance a slot is marked send (to
+the interconnect), error (an illegal form, answered SLVERR here), replay (answered from a
+retained entry during a replay) or drop (accepted during a rollback halt, answered OKAY
+with data 0).
+
+Reads are presented to the mux in acceptance order. With nothing older waiting, a read is
+presented in the cycle it is accepted and reaches ``m_axi_ar*`` in the next cycle. An
+ordinary read waits until the accepted writes have been captured (``wr_clear``). A
+side-effecting read waits until no write address is queued here and ``se_busy`` is low,
+which means that older side-effecting stores have been answered. Later reads queue behind
+it. When the mux grants an ordinary read, a merge snapshot is requested, and a three-stage
+pipe beside the merge carries the slot it belongs to.
+
+The head slot is answered once its response, and for an ordinary read its snapshot, are
+known. A response from the mux can be used in the cycle it arrives. Bytes under the snapshot
+mask take the buffered value, and an error response gives data 0 without a merge. The
+answer is registered in the R output register, and the same word and response fill the
+read's load-queue entry.
+
+The list of reads owed a response has 16 entries, twice the open-read limit, because reads
+sent before a rollback can still be on the way afterwards. During a halt the listed reads and
+the snapshots in flight are marked orphan. An orphan response is not answered to the lead
+but still reaches the retained log.
+
+Latency. With an interconnect that answers two or more cycles after the AR handshake, the
+lead sees its data two cycles later than on a direct connection, one on AR and one on R.
+The snapshot returns three cycles after the grant, so an interconnect that answers in the
+first cycle after the handshake costs one more.
+
+Load replication
+----------------
+
+``hlsc_load_repl`` contains the load queue ``hlsc_load_repl_queue``, the retained reads
+``hlsc_load_repl_log`` and the trailing write side ``hlsc_load_repl_wr``. It also routes the
+trailing core's traffic in split mode.
+
+Load queue. It holds 256 entries of ``hlsc_lq_entry_t`` (78 bits) in ``hlsc_ram_1r1w`` with
+four pointers, alloc (lead AR), fill (lead answer), trail (trailing read served) and ver
+(oldest unverified). An entry is written once, at its fill, in allocation order. ver
+advances by the number of load-class records on the verify bus. A flush sets alloc, fill and
+trail to ver, which drops the unverified entries, and late answers for them are ignored.
+
+Trailing reads. Up to eight trailing reads are accepted whether or not their entry is
+filled. The oldest one is served when trail differs from fill and the four-entry answer
+queue has room. In the serve cycle the RAM is read at trail. In the next cycle address,
+size and length are compared with the RAM word, a mismatch raises the load-address fault
+directly from it, and the answer is queued. It leaves as ARLEN + 1 beats with the entry's
+data and response. Reads that wait during a rollback halt are answered OKAY with data 0 and
+are not checked. The RAM cannot read the word being filled, because a read needs trail to
+differ from fill.
+
+Retained reads. Sixteen flop entries keep each side-effecting lead read until the verified
+pointer of the load queue passes its entry. An entry holds address, size, length, data,
+response, load-queue index and the live, sent, filled, kept and orphan flags. Responses are
+steered to their entry by index from the lead port's sent list, so a read sent before a
+rollback is filled after it. A flush keeps the entries that were sent and drops the rest.
+Reads are presented in order, so the kept entries are the oldest and the cut is the head
+plus their number. During the replay the next kept entry is offered to the lead port. A
+matching read is answered from it, waiting for the fill if needed, and the entry takes the
+new load-queue index. A miss or the end of the replay drops the remaining entries. An entry
+whose response is still due becomes an orphan, and its slot is not reused until the
+response arrives.
+
+Trailing writes and split mode. In lockstep trailing writes are assembled like the lead's,
+answered OKAY and dropped. In split mode legal trailing reads and writes go to the mux on
+``split_axi`` and illegal ones are answered here. Local answers and forwarded transfers are
+not mixed in flight (at most 15 forwarded reads and 8 forwarded writes), so the answers of
+one ID stay in order.
+
+Interconnect port
+-----------------
+
+``hlsc_axi_mux`` drives ``m_axi`` through one ``hlsc_axi_mux_skid`` per channel. The skid
+buffer has two registers, and both its outputs and its ready come from flops, so the master
+outputs are registered and no path runs from an interconnect ready into the units. Lead
+reads and released writes carry ID 0 and fixed attributes. In split mode the trailing
+core's transfers compete with the lead's under alternating priority and carry ID bit 4.
+
+A four-entry order queue holds each granted write address together with the lead's single
+data beat, so W beats follow AW order without a separate request from the store buffer. A
+trailing burst ends on the beat count of its AWLEN. Responses are routed by ID bit 4. A lead
+R beat bypasses its skid buffer when that is empty, so the R path costs no cycle here and
+one in the lead port. In lockstep the lead side takes its responses at once, so
+``m_axi_rready`` and ``m_axi_bready`` stay high.
+
+Interrupt synchronizer
+----------------------
+
+``hlsc_irq_sync`` holds the synchronizers, the lead presentation, the event log and the
+event delivery, and computes the trailing fence.
+
+Presentation. A line reaches ``lead_irq`` through two synchronizer flops and one output
+register, and line 4 is IRQ_STATUS.WERR. A synchronized NMI edge sets the presented latch,
+which clears when ``trace_in`` shows the lead's NMI trap record. In lockstep the lines and
+NMI are masked towards the lead while the log holds six or more entries, during a halt and
+during a replay.
+
+Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
+(leaves at verification), tptr (next for the trailing core), mptr (next to match in a
+replay), rptr (next to deliver to the replaying lead) and tail. The lead records of a cycle
+are walked in slot order. An IRQ or NMI trap record numbered S + 1 appends an event at S. A
+WFI followed by a record that is not an interrupt trap appends a wake event with the OR of
+the lines presented to the lead in between. Up to two events are appended a cycle. An entry
+leaves when a later record is verified and the trailing core has taken it.
+
+Delivery steps through hold, line and open. In hold the fence stays at S. Once the core has
+retired S, the line or NMI is driven from the next cycle, and one cycle later the fence opens
+to S + 1. When record S + 1 reaches the core's ``trace_in`` the line drops and the fence
+follows the lead again, or enters the line step of the next event at once when the core
+already stands at it. The trailing core only gets events that the lead has passed.
+
+Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
+a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence
+follows a lead retirement one cycle later. While a line or the NMI is presented to the lead
+the bound is ``last_seq`` instead, one cycle older. The lead can take an interrupt only in
+such a cycle, and its event reaches the log only when the trap record leaves ``trace_in``,
+so the extra cycle keeps the trailing core from retiring S + 1 before the event exists.
+
+Replay. After a rollback mptr, rptr and tptr restart at head, and the lead records are
+matched against the kept events. A departure ends the replay early and is reported to the
+recovery sequencer. The lead fence request (``evt_hold``, ``evt_seq``) stops the lead at each
+kept event, and the same three steps deliver it. Both outcomes of the lead port in a cycle
+are prepared and the event-number compare only selects one, which keeps the fence path
+short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
+events sets the presented latch again.
+
+Recovery
+--------
+
+``hlsc_recovery`` sequences rollback, resync and safe state, and drives the lead fence, both
+halt requests and both state-load ports. Its states are IDLE, QUIET, DRAIN, HALT, FLUSH,
+LOAD, RESUME, REPLAY, END and SAFE. The port outputs and the commands on ``rcv_bus`` are
+registered from the next state.
+
+A rollback runs as follows, counted from the cycle D in which the compare reports the fault
+and h, the first cycle in which both ``halted`` inputs are high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - cycle
+     - state
+     - event
+   * - D + 1
+     - IDLE
+     - The fault manager's rollback pulse arrives and the next state is HALT.
+   * - D + 2
+     - HALT
+     - Both ``halt_req`` rise, the lead fence closes and discard is asserted. The
+       trailing fence closes at ``trail_last`` one cycle later.
+   * - h + 1
+     - FLUSH
+     - The store buffer is cut, both FIFOs are emptied, the logs rewind, and the next
+       sequence number is taken from the shadow.
+   * - h + 2 to h + 22
+     - LOAD
+     - Index pairs 2k + 1 and 2k + 2 are read from the shadow, then index 41 alone.
+       ``seq_load`` is raised in h + 2. The ports show the 21 load cycles from h + 3 to
+       h + 23.
+   * - h + 24
+     - REPLAY
+     - Both ``halt_req`` fall and the fences are set for the new state.
+
+The lead fence closes at ``peek_last_seq`` of the closing cycle for a halt, a resync drain,
+``shim_full`` or ``sb_full``. During a replay it follows the event hold of the interrupt
+synchronizer. It is registered once, so a fence computed from the commit port of cycle c
+binds the lead in c + 1. It is closed in reset and open from the first cycle after it.
+
+A resync passes through QUIET and DRAIN. QUIET waits until the count of accepted lead reads
+equals the count of lead load-class records seen since the last flush. DRAIN closes the lead
+fence and waits until the retired stores are written and the store buffer is empty, and in
+lockstep until the trailing core and the shadow have reached ``lead_last``. HALT and LOAD
+follow as in a rollback but without discard, and RESUME acknowledges the new mode and
+latency to the registers. A rollback decided during QUIET or DRAIN takes over, and the resync
+request stays pending until the replay has ended.
+
+Hazards:
+
+- A rollback decided while a core still shows ``halted`` from the previous state load is
+  kept in ``pending_q`` until both inputs are low.
+- The halt timeout counts from the rise of ``halt_req`` and is reported 64 cycles after it.
+  The fault manager then sets the safe state.
+- A fault during REPLAY starts a new rollback, whose flush rewinds the logs again.
+- In SAFE ``halt_req`` and discard stay high, and one flush is issued once both cores are
+  halted or the halt has timed out.
+
+STAT_RBTIME counts from 2 in the cycle after the rollback pulse, so it reads the cycles from
+D to the fall of ``halt_req``.
+
+Fault manager
+-------------
+
+``hlsc_fault_mgr`` takes one report a cycle from each of the compare, the load replication
+and the recovery sequencer, and the write-error pulse of the store buffer. Each source is
+raised by one unit only, so at most one fault per source arrives in a cycle. Each of the
+seven sources has an 8-bit saturating bucket and a 16-bit leak counter, and a fault and a
+leak in the same cycle cancel out. A fault is permanent when the bucket after its increment
+is at or above the threshold, and a halt timeout is always permanent. The decision is
+registered, one cycle after the report. Rollback mode asks for a rollback on a transient
+fault from any source except replay and write error, unless a rollback or the safe state is
+already running. Detect-only mode sets the safe state on any fault except a write error, and
+the other modes on a permanent one. The first-fault record takes the lowest source code of
+the cycle and is kept until IRQ_STATUS.FAULT is cleared.
+
+Registers
+---------
+
+``hlsc_regs`` decodes the APB address in the setup phase and registers the error flag and
+read data, so transfers take no wait states and the access phase only selects registered
+values. Writes take effect at the end of the access phase. Mode and latency each have a
+requested and an active copy. A change between the two lockstep modes is applied at once,
+and any other change waits for the resync acknowledge. The active values, thresholds, leak
+periods, WR_TIMEOUT and regions reach the units on ``cfg_bus``. The statistics counters
+saturate, and ``fault_irq`` is registered from IRQ_STATUS and IRQ_ENABLE.
+
+Budgets
+-------
+
+None of the figures below has been measured yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 44 24
+
+   * - figure
+     - requirement
+     - how the design meets it
+     - measurement
+   * - throughput at L = 256
+     - At most 1% lead stall cycles, two retirements a cycle, a store per four commits.
+     - The shim holds 510 records against a fence threshold of 512. About 127 stores are
+       held at L = 256, and released stores add one entry per two cycles of write round
+       trip. The store-buffer fence keeps 8 entries in reserve, so it starts to close
+       at a round trip of about 45 cycles.
+     - To be measured by ``make test`` (``test_throughput_l256``, with random and bursty
+       placement and a 48-cycle round trip reported without a limit).
+   * - detection latency
+     - A fault is flagged no later than 8 cycles after its deadline.
+     - The fault manager has the report in D. In detect-only mode ``safe_state`` follows
+       in D + 1, in rollback mode ``halt_req`` rises in D + 2, and ``fault_irq`` follows in
+       D + 3. Behind a hold the figure counts from the evaluation.
+     - To be measured by ``make test`` (``test_detect_latency``).
+   * - rollback cycles
+     - At most 150 cycles from the mismatch to both cores running.
+     - 26 + H cycles, where H runs from the rise of ``halt_req`` to both cores halted.
+       Cores that stop within 16 cycles and write four queued stores give about 46. The
+       halt timeout caps H at 63, which gives 89, and a slower core sets the safe state.
+     - To be measured by ``make test`` from STAT_RBTIME.
+   * - shim capacity
+     - 512 records at L = 256.
+     - Two banks of 256 words of 222 bits, plus ten records in flops for the fence
+       reaction.
+     - To be measured by ``make test`` (``unit_rec_fifo_s1``, ``unit_rec_fifo_s2``).
+   * - store-buffer capacity
+     - 128 entries.
+     - 160 entries. At L = 256 about 127 are held and the rest covers the release window.
+       The write channel stalls only when all 160 are in use.
+     - To be measured by ``make test`` (``unit_store_buf_s1``, ``unit_store_buf_s2``,
+       ``test_store_burst_l256``).
+   * - load-queue capacity
+     - No stated figure.
+     - 256 entries, each held from the lead AR to the verification of its record, plus 16
+       retained side-effecting reads. At L = 256 and 48-cycle reads this covers one load
+       per two cycles. The eight open reads of the lead port limit the read rate first.
+     - To be measured by ``make test`` (``unit_lead_path_s1``, ``unit_lead_path_s2``).
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 3.0 ns, shared with both cores and the APB. Synthesis
+gives each port 30% of the period on the far side. ``irq_in`` and ``nmi_in`` are
+the only asynchronous inputs. They enter through ``hlsc_sync`` and carry a false path to the
+first flop.
+
+Reset is synchronous and active low. Control flops (valid bits, pointers, counts, states,
+flags) are reset, and data payloads (RAM words, array entries, stage data) are not.
+Ready and valid outputs are gated with ``rst_n``, so no port accepts or offers a transfer in
+reset, and the skid buffers and the store buffer raise ready from the first cycle after it.
+``lead_fence_en`` is forced high in reset and is low from the first cycle after. The
+trailing fence resets to 0xFFFF. The cut and latency registers of the compare have no reset
+value. They follow the latency in each cycle, in reset too.
+
+RAM wrapper and ASAP7 tiling
+----------------------------
+
+``hlsc_ram_1r1w`` has one write port and one read port with a registered read, and a
+parameterized width and depth. The behavioural model returns the old word when the same
+address is read and written in one cycle. The macros leave that case undefined, so callers
+avoid it and the bound checker asserts against it.
+
+The ASAP7 version keeps arrays of up to 4,096 bits in flops and tiles larger ones with
+``fakeregfile_128x64`` macros (128 words of 64 bits). The width is split into
+ceil(WIDTH / 64) columns and the depth into ceil(DEPTH / 128) rows. The low seven address
+bits go to all macros, and the upper bits select the row's write and read enables. Bits
+of the last column beyond WIDTH are masked off on write. The read row is registered with
+the read enable and selects the row outputs in the next cycle, so the read latency stays at
+one cycle with a row mux after the macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 14 16 18
+
+   * - instance
+     - width x depth
+     - bits
+     - columns x rows
+     - macros
+   * - ``u_fifo_lead`` and ``u_fifo_trail``, two banks each
+     - 222 x 256
+     - 56,832 per bank
+     - 4 x 2
+     - 8 per bank, 32
+   * - ``u_load_repl`` load queue
+     - 78 x 256
+     - 19,968
+     - 2 x 2
+     - 4
+   * - total
+     -
+     - 247,296
+     -
+     - 36
+
+The FIFO words leave 34 of their 256 macro bits unused and the load-queue words 50 of 128.
+No present instance falls under the flop limit.
