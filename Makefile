@@ -11,9 +11,9 @@ ASAP7_F := syn/hlsc_asap7.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hlsc_top rtl/hlsc_waivers.vlt
 SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 
-.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab synth model clean
+.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab mutants synth model clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 lint: lint-rtl lint-asap7 lint-chk
@@ -38,6 +38,10 @@ test:
 elab:
 	$(ELAB_RUN) -f $(RTL_F)
 	$(ELAB_RUN) -f $(ASAP7_F) syn/asap7/fakeregfile_128x64.sv
+
+# MUTANTS (rows whose test exists)
+mutants:
+	python3 dv/mutants/run.py --build $(abspath $(BUILD))/mutants --jobs $(JOBS)
 
 # SYNTHESIS AND PROTOCOL MODELS, OUTSIDE CI
 synth:
