@@ -49,7 +49,7 @@ synth:
 	$(SYNTH_RUN) $(ASAP7_F) $(BUILD)/synth
 
 model:
-	bash model/run.sh $(BUILD)/model
+	MODEL_BUILD=$(abspath $(BUILD))/model bash model/run.sh
 
 clean:
 	rm -rf $(BUILD)
