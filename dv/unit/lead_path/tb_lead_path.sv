@@ -530,6 +530,7 @@ module tb_lead_path;
   } free_t;
 
   free_t free_q[$];
+  bit verify_stop;  // holds answered loads back from verification
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -584,7 +585,8 @@ module tb_lead_path;
       v = '0;
       for (int s = 0; s < 2; s++) begin
         verify.rec[s] <= '0;
-        if ((s == 0 || v[0]) && free_q.size() != 0 && free_q[0].due <= cycle) begin
+        if (!verify_stop && (s == 0 || v[0]) && free_q.size() != 0 &&
+            free_q[0].due <= cycle) begin
           v[s] = 1'b1;
           verify.rec[s].kind <= free_q[0].laf ? KIND_TRAP : KIND_LOAD;
           verify.rec[s].laf  <= free_q[0].laf;
@@ -596,6 +598,7 @@ module tb_lead_path;
   end
 
   int unsigned trail_b;
+  int unsigned trail_bid_owed[16];
 
   addr_req_t trail_aw_q[$];
   w_beat_t trail_w_q[$];
@@ -619,18 +622,25 @@ module tb_lead_path;
   end
 
   always @(posedge clk) begin
-    if (rst_n && trail_axi.awvalid && trail_axi.awready) void'(trail_aw_q.pop_front());
+    if (rst_n && trail_axi.awvalid && trail_axi.awready) begin
+      void'(trail_aw_q.pop_front());
+      trail_bid_owed[trail_axi.awid]++;
+    end
     if (rst_n && trail_axi.wvalid && trail_axi.wready) begin
       void'(trail_w_q.pop_front());
       trail_w_taken++;
     end
   end
 
-  task automatic trail_write(input logic [31:0] addr, input logic [7:0] strb);
+  task automatic trail_write(input logic [31:0] addr, input logic [7:0] strb,
+                             input logic [7:0] len = 8'd0, input bit early_last = 0);
     int unsigned ticket;
-    trail_aw_q.push_back('{trail_id, addr, 3'd2, 8'd0});
-    trail_w_q.push_back('{64'h1122_3344_5566_7788, strb, 1'b1});
-    ticket   = ++trail_w_queued;
+    trail_aw_q.push_back('{trail_id, addr, 3'd2, len});
+    for (int unsigned k = 0; k <= len; k++) begin
+      trail_w_q.push_back('{64'h1122_3344_5566_7788, strb, early_last ? k == 0 : k == len});
+    end
+    trail_w_queued += len + 1;
+    ticket   = trail_w_queued;
     trail_id = trail_id + 1;
     wait (trail_aw_q.size() == 0 && trail_w_taken >= ticket);
   endtask
@@ -642,6 +652,9 @@ module tb_lead_path;
       if (trail_axi.bvalid && trail_axi.bready) begin
         trail_b++;
         check(trail_axi.bresp == OKAY, "trailing BRESP");
+        check(trail_bid_owed[trail_axi.bid] != 0, $sformatf("trailing BID %0h not owed",
+                                                            trail_axi.bid));
+        if (trail_bid_owed[trail_axi.bid] != 0) trail_bid_owed[trail_axi.bid]--;
       end
     end
   end
@@ -673,7 +686,18 @@ module tb_lead_path;
     wait_cycles(4);
   endtask
 
+  task automatic wait_trail_answered();
+    int unsigned t;
+    t = 0;
+    while ((trail_next < lq_model.size() || trail_exp.size() != 0) && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(trail_exp.size() == 0, "trailing reads answered");
+  endtask
+
   int unsigned rp_misses;
+  int unsigned flush_at;
 
   always @(posedge clk) if (rst_n && rcv.rp_miss_read) rp_misses++;
 
@@ -687,6 +711,7 @@ module tb_lead_path;
     lead_rready_random = 0;
     sb_stall = 0;
     trail_run = 0;
+    verify_stop = 0;
     cfg.cfg = '0;
     cfg.cfg.mode = MODE_ROLLBACK;
     cfg.cfg.latency = 9'd64;
@@ -874,10 +899,73 @@ module tb_lead_path;
     wait_trail_idle();
     check(dev_reads[DEV_BASE+32'h84] == 1, "device read sent once, after the rollback");
 
+    // Two device reads are verified in the flush cycle itself, so the rollback must free them
+    // and keep only the two younger ones. Those were answered before the halt and are
+    // replayed from their entries.
+    verify_stop = 1;
+    lead_read(DEV_BASE + 32'hC0);
+    lead_read(DEV_BASE + 32'hC4);
+    wait_lead_idle();
+    wait_trail_answered();
+    check(free_q.size() == 2, $sformatf("%0d loads wait for verification, expected 2",
+                                        free_q.size()));
+    trail_run = 0;
+    lead_read(DEV_BASE + 32'hC8);
+    lead_read(DEV_BASE + 32'hCC);
+    lead_read(32'h0000_6100);
+    wait_lead_idle();
+    rcv.discard <= 1'b1;
+    rcv.busy    <= 1'b1;
+    while (lq_model.size() > trail_next) void'(lq_model.pop_back());
+    wait_cycles(4);
+
+    // The verify driver and the flush both act on the edge at flush_at.
+    flush_at = cycle + 2;
+    foreach (free_q[i]) free_q[i].due = flush_at;
+    verify_stop = 0;
+    while (cycle != flush_at) @(posedge clk);
+    rcv.flush <= 1'b1;
+    @(posedge clk);
+    rcv.flush <= 1'b0;
+    check(verify.valid == 2'b11, "both older device reads verified in the flush cycle");
+    wait_cycles(20);
+    rcv.discard <= 1'b0;
+    rcv.busy    <= 1'b0;
+    rcv.replay  <= 1'b1;
+    wait_cycles(2);
+    check(rcv.rp_left_read, "answered device reads kept for the replay");
+
+    // Replay
+    trail_run = 1;
+    lead_read(DEV_BASE + 32'hC8);
+    lead_read(DEV_BASE + 32'hCC);
+    wait_cycles(2);
+    check(!rcv.rp_left_read, "no retained read left once both are replayed");
+    lead_read(32'h0000_6100);
+    wait_lead_idle();
+    check(rp_misses == 1, $sformatf("%0d replay misses, expected 1", rp_misses));
+    rcv.replay_end <= 1'b1;
+    @(posedge clk);
+    rcv.replay_end <= 1'b0;
+    rcv.replay     <= 1'b0;
+    wait_trail_idle();
+    check(dev_reads[DEV_BASE+32'hC0] == 1 && dev_reads[DEV_BASE+32'hC4] == 1,
+          "verified device reads sent once");
+    check(dev_reads[DEV_BASE+32'hC8] == 1 && dev_reads[DEV_BASE+32'hCC] == 1,
+          "replayed device reads answered from their entries, not sent again");
+
     // Trailing writes in lockstep are answered and dropped.
     trail_write(32'h0000_7000, 8'h0F);
     wait_cycles(6);
     check(trail_b == 1 && split_writes == 0, "trailing write answered locally");
+
+    // A burst takes all its beats and one response, and the write behind it gets its own.
+    trail_write(32'h0000_7010, 8'h0F, 8'd3);
+    trail_write(32'h0000_7024, 8'hF0);
+    wait_cycles(6);
+    check(trail_w_taken == 6, $sformatf("%0d trailing W beats taken, expected 6", trail_w_taken));
+    check(trail_b == 3 && split_writes == 0, $sformatf(
+          "%0d trailing write responses, expected 3", trail_b));
 
     // SPLIT MODE
     wait_cycles(10);
@@ -892,11 +980,16 @@ module tb_lead_path;
     trail_read(32'h0000_8008, 3'd2, 8'd0, -1, {pattern(32'h800C), pattern(32'h8008)}, OKAY);
     trail_write(32'h0000_8010, 8'h0F);
     trail_write(32'h0000_8014, 8'h03);
+    // A burst is answered here even with WLAST on its first beat, and is never forwarded.
+    trail_write(32'h0000_8018, 8'h0F, 8'd1, 1'b1);
+    trail_write(32'h0000_801C, 8'hF0);
     wait_cycles(20);
     check(trail_exp.size() == 0, "split-mode trailing reads answered");
     check(split_reads == 2, $sformatf("%0d reads forwarded, expected 2", split_reads));
-    check(split_writes == 1, $sformatf("%0d writes forwarded, expected 1", split_writes));
-    check(trail_b == 3, "split-mode trailing writes answered");
+    check(split_writes == 2, $sformatf("%0d writes forwarded, expected 2", split_writes));
+    check(trail_w_taken == 11, $sformatf("%0d trailing W beats taken, expected 11",
+                                         trail_w_taken));
+    check(trail_b == 7, $sformatf("%0d trailing write responses, expected 7", trail_b));
 
     wait_cycles(10);
     check(lead_b == exp_capture + 1, $sformatf("%0d lead write responses", lead_b));
