@@ -1,20 +1,26 @@
-# gatesyn script: synthesis of the subsystem for ASAP7 at the slow corner.
-# Words: FILELIST OUT_DIR [SDC]
-lassign $argv filelist out_dir sdc_file
+# Words: FILELIST OUT_DIR [TOP [SDC]]
+lassign $argv filelist out_dir top sdc_file
+if {$top eq ""} {
+  set top hlsc_top
+}
 if {$sdc_file eq ""} {
   set sdc_file syn/hlsc_top.sdc
 }
 file mkdir $out_dir
 
-# Units reported on their own, by instance name in the flat netlist
+# Units keep their borders in a build of the top, so that each has its own figures and
+# can be proved on its own.
+set unit_modules {
+  hlsc_trace_in hlsc_rec_fifo hlsc_compare hlsc_store_buf hlsc_lead_port hlsc_load_repl
+  hlsc_axi_mux hlsc_irq_sync hlsc_checkpoint hlsc_recovery hlsc_fault_mgr hlsc_regs
+}
 set units {
   u_trace_lead u_trace_trail u_fifo_lead u_fifo_trail u_compare u_store_buf u_lead_port
   u_load_repl u_axi_mux u_irq_sync u_checkpoint u_recovery u_fault_mgr u_regs
 }
 
 # LIBRARIES
-set platform $::env(FLOW_HOME)/platforms/asap7
-set lib_dir  $platform/lib/NLDM
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs [list \
   $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -36,36 +42,40 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
+# SETTINGS
 set_design_rules -same_polarity -no_loops
+set_reset_inputs rst_n
 set_thread_count 8
-read_rtl -top hlsc_top -ignore_assertions {*}$sources
-link_design hlsc_top
+if {$top eq "hlsc_top"} {
+  set_keep_hierarchy -in_place $unit_modules
+}
+
+read_rtl -top $top -ignore_assertions {*}$sources
+link_design $top
 read_sdc $sdc_file
 
 # SYNTHESIS
 synthesize -effort medium -stages $out_dir/stages
-write_verilog $out_dir/hlsc_top.v
+write_verilog $out_dir/$top.v
 
 # WHOLE DESIGN
 report_results
-report_design_area
-report_memories
 report_wns -max
 report_tns -max
 report_checks -path_count 40 -format end
 report_checks -path_count 1
+report_estimate
 
 # PER UNIT
-# Cells go to a unit by the instance prefix of their flat name. A unit's worst path is the
-# worst one that ends on one of its register or macro inputs.
+# A unit's worst path is the worst one that ends on one of its register or macro inputs.
 proc unit_cells {unit} {
-  return [get_cells -quiet "${unit}.*"]
+  return [get_cells -quiet "${unit}/*"]
 }
 
 proc unit_ends {unit} {
   set ends {}
   foreach pin [all_registers -data_pins] {
-    if {[string match "${unit}.*" [get_full_name $pin]]} {
+    if {[string match "${unit}/*" [get_full_name $pin]]} {
       lappend ends $pin
     }
   }
@@ -79,33 +89,33 @@ proc unit_ends {unit} {
   return $ends
 }
 
-set summary {}
-foreach unit $units {
-  set cells [unit_cells $unit]
-  set area 0.0
-  set macros 0
-  foreach cell $cells {
-    set area [expr {$area + [get_property $cell area]}]
-    if {[get_property $cell is_macro]} {
-      incr macros
+proc report_units {units file_name} {
+  set summary [open $file_name w]
+  puts $summary [format "%-14s %8s %10s %6s %10s" unit cells area_um2 macros slack_ps]
+  foreach unit $units {
+    set cells [unit_cells $unit]
+    set area 0.0
+    set macros 0
+    foreach cell $cells {
+      set area [expr {$area + [get_property $cell area]}]
+      if {[get_property $cell is_macro]} {
+        incr macros
+      }
     }
-  }
-  set worst 1e30
-  foreach pin [unit_ends $unit] {
-    set slack [get_property $pin slack_max]
-    if {$slack < $worst} {
-      set worst $slack
+    set worst 1e30
+    foreach pin [unit_ends $unit] {
+      set worst [expr {min($worst, [get_property $pin slack_max])}]
     }
+    puts $summary [format "%-14s %8d %10.1f %6d %10.1f" $unit [llength $cells] $area $macros $worst]
   }
-  lappend summary [format "%-14s %8d %12.2f %4d %10.1f" $unit [llength $cells] $area $macros $worst]
+  close $summary
+
+  foreach unit $units {
+    puts "\nWORST PATH INTO $unit"
+    report_checks -path_count 1 -to [unit_ends $unit]
+  }
 }
 
-puts "\nUNIT SUMMARY (unit, cells, area um2, macros, worst slack ps)"
-foreach line $summary {
-  puts $line
-}
-
-foreach unit $units {
-  puts "\nWORST PATH INTO $unit"
-  report_checks -path_count 1 -to [unit_ends $unit]
+if {$top eq "hlsc_top"} {
+  report_units $units $out_dir/units.txt
 }

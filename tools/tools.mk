@@ -7,7 +7,17 @@ SIM_RUN   := bash tools/sim.sh
 ELAB_RUN   = gatesyn lint --top hlsc_top --rules chip --no-latches --blackbox fakeregfile_128x64
 
 # SYNTHESIS
-SYNTH_RUN := gatesyn tools/synth.tcl
+# Words: file list, output folder, and optionally a unit's module and an SDC file.
+SYNTH_RUN := TMPDIR=/tmp gatesyn tools/synth.tcl
+
+# LAYOUT
+# $(call PNR_RUN,MODULE,WORK_DIR,NETLIST) runs the stock flow on laypnr with a netlist from
+# SYNTH_RUN. A later call on the same folder must add -o with the full paths of the flow's
+# 1_2_yosys.v and 1_2_yosys.sdc, or every stage is built again.
+PNR_EXE  := $(shell command -v laypnr)
+PNR_RUN   = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk \
+            OPENROAD_EXE=$(PNR_EXE) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(2)) \
+            SYNTH_NETLIST_FILES=$(abspath $(3))
 
 # EQUIVALENCE
 EQUIV_RUN := eqcheck --config
