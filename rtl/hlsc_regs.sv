@@ -369,11 +369,15 @@ module hlsc_regs
   end
 
   // STATISTICS
+  // The sums come from the counter alone and the amount only selects one, because the
+  // stall and verify events arrive late in the cycle.
   function automatic logic [STAT_W-1:0] saturating_add(input logic [STAT_W-1:0] value,
                                                        input logic [1:0] amount);
-    logic [STAT_W:0] sum;
-    sum = {1'b0, value} + 33'(amount);
-    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+    logic [STAT_W:0] sum[4];
+    for (int step = 0; step < 4; step++) begin
+      sum[step] = {1'b0, value} + (STAT_W + 1)'(step);
+    end
+    return sum[amount][STAT_W] ? '1 : sum[amount][STAT_W-1:0];
   endfunction
 
   always_ff @(posedge clk) begin

@@ -1,9 +1,9 @@
-# Times in picoseconds, loads in femtofarads.
-
-# CLOCK
+# CLOCK (picoseconds)
 set clock_period 3000
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+# Hold is checked on one edge, where jitter cancels, so it keeps the skew margin alone.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT BUDGETS
 # Every port faces a flop of a core, the interconnect or the APB bridge, which takes 30
@@ -21,9 +21,12 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
-set_load 2.0 [all_outputs]
+set_load 2.0 [all_outputs] ;# femtofarads
 
 # EXCEPTIONS
 # The interrupt lines are asynchronous to clk and enter through two-flop synchronizers, so
 # the path from the pin to the first flop carries no timing.
-set_false_path -from [get_ports {irq_in* nmi_in}]
+set async_inputs [get_ports -quiet {irq_in* nmi_in}]
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}

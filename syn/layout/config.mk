@@ -1,0 +1,32 @@
+LAYOUT_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+IP_HOME     := $(abspath $(LAYOUT_HOME)/../..)
+
+# DESIGN
+# Past 40,000 cells the subsystem is laid out unit by unit: DESIGN_NAME names the unit's
+# module, with the same SDC and settings.
+export PLATFORM      = asap7
+export DESIGN_NAME  ?= hlsc_top
+export VERILOG_FILES = $(addprefix $(IP_HOME)/,$(shell grep -v '^\#' $(IP_HOME)/syn/hlsc_asap7.f))
+export SDC_FILE      = $(IP_HOME)/syn/hlsc_top.sdc
+export SYNTH_HDL_FRONTEND = slang
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The kit has one Liberty view of the register file, so both corners share it.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# A unit alone has interfaces of up to some 2,000 bits, so pins take every track.
+export CORE_UTILIZATION ?= 40
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
