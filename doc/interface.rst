@@ -595,7 +595,7 @@ Outcomes, checked in this order for each record:
    * - lead-bus fault
      - A lead store whose write differs from its record (address, strobe, or a byte under
        the strobe), whose write had an illegal form, or whose write is still missing after
-       WR_TIMEOUT cycles in which the lead write channel could accept a write.
+       WR_TIMEOUT cycles in which the store buffer had a free entry.
    * - verified
      - Otherwise. For a store, the write also matched.
 
@@ -611,10 +611,16 @@ record is not.
 Detection. A fault is reported to the fault manager in cycle D, or in the cycle after the
 record is evaluated when a hold delayed it. The port-visible effect (``halt_req`` in
 rollback mode, ``safe_state`` in detect-only mode, IRQ_STATUS.FAULT) follows no later than
-cycle D + 3. The requirement is D + 8. A record that waits behind a held store is
-evaluated when the hold ends, and its figure counts from that cycle. A hold lasts until
-the core's post-commit store queue has written the store, and never longer than
-WR_TIMEOUT cycles with room.
+cycle D + 3. The requirement is D + 8.
+
+A lead that follows the core contract presents a store's write at most four cycles after
+the store retires, and the lead fence keeps a free entry for it, so at every legal latency
+the write is in the store buffer before its record is evaluated and no hold occurs. A hold
+therefore means a late lead write, and it lasts at most WR_TIMEOUT cycles before it
+becomes a lead-bus fault. A record behind a held store is evaluated when the hold ends.
+With the reset value of WR_TIMEOUT (6) a fault on such a record still shows at the ports
+by D + 8. A larger WR_TIMEOUT tolerates slower lead writes and delays detection behind a
+hold by the same amount.
 
 Fences
 ------
@@ -917,7 +923,7 @@ AW and W are independent, and either may lead the other by up to two writes. A w
 complete when its AW and its last W beat have been accepted. It enters the store buffer
 and is answered OKAY no later than the cycle after it completes, in order, with BID equal
 to AWID. One write can complete every cycle. The write channels wait only when the store
-buffer's 160 entries are all in use or four responses are waiting for BREADY.
+buffer's 176 entries are all in use or four responses are waiting for BREADY.
 
 A store is released to the interconnect in order, no earlier than the cycle after its
 record is verified, and leaves the buffer when its response returns. In split mode a store
@@ -949,8 +955,10 @@ unless older reads are still waiting to be sent. Lead reads are sent in the orde
 accepted. The returned word is merged with the store buffer: each byte of the word that a
 buffered store wrote, held or released but not yet answered, is replaced by the youngest
 such store's byte. Stores of an illegal form are never merged. On an error response the
-data is 0 and no merge applies. The read path adds at most 2 cycles to the interconnect's
-latency.
+data is 0 and no merge applies. The read path adds 2 cycles to the interconnect's latency
+when the interconnect answers 2 or more cycles after its AR handshake, and 3 when it
+answers in the next cycle, because the merge snapshot takes three cycles from the
+acceptance of the read.
 
 Side-effecting read. It is never merged. It is sent only when no side-effecting store is
 left in the store buffer, so it waits for every older side-effecting store to be verified,
@@ -1060,7 +1068,7 @@ acted on, whatever their buckets hold.
      - safe state
    * - replay
      - not raised
-     - not raised
+     - safe state (only after a change to detect-only during a replay)
      - none (the replay ends)
      - safe state
    * - write error
@@ -1247,7 +1255,7 @@ PSLVERR is raised, with read data 0 and no effect, for:
    * - 0x018
      - WR_TIMEOUT
      - RW
-     - 0x0000_0100
+     - 0x0000_0006
      - [15:0] lead-write timeout in cycles with room, 1 to 16383
    * - 0x01C
      - LAST_VSEQ
@@ -1599,3 +1607,7 @@ subsystem. Beyond the data-port rules above, each model:
   never wakes otherwise. A halt request also ends the sleep.
 - Stops retiring within 16 cycles of ``halt_req``, loads state only while halted, and
   resets x1 to x31 and the key CSRs to 0.
+- Presents the write of its oldest retired store on AW and W in the cycle after the store
+  retires or after the previous write completes, whichever is later, and keeps BREADY
+  high, so the lead's write reaches the store buffer at most four cycles after its store
+  retires.

@@ -18,7 +18,7 @@ package hlsc_pkg;
   localparam int unsigned LAT_MAX      = 256;
   localparam int unsigned FIFO_DEPTH   = 512;               // records per shim FIFO
   localparam int unsigned FIFO_CNT_W   = 11;                // occupancy incl. staging
-  localparam int unsigned SB_DEPTH     = 160;               // store buffer entries
+  localparam int unsigned SB_DEPTH     = 176;               // store buffer entries
   localparam int unsigned SB_HELD_MAX  = 128;               // unverified stores guaranteed room
   localparam int unsigned SB_PTR_W     = 8;
   localparam int unsigned SB_CNT_W     = 8;

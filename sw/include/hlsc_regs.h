@@ -46,6 +46,10 @@
 #define HLSC_LATENCY_MAX         256u
 #define HLSC_LATENCY_RESET       64u
 
+/* WR_TIMEOUT */
+#define HLSC_WR_TIMEOUT_RESET    6u
+#define HLSC_WR_TIMEOUT_MAX      16383u
+
 /* STATUS */
 #define HLSC_STATUS_MODE_MASK    0x3u
 #define HLSC_STATUS_SAFE         (1u << 2)
