@@ -1,0 +1,13 @@
+rtl/hlsc_pkg.sv
+rtl/hlsc_cfg_if.sv
+rtl/hlsc_rcv_if.sv
+rtl/hlsc_rec_if.sv
+rtl/hlsc_verify_if.sv
+rtl/hlsc_fence_if.sv
+rtl/hlsc_ctl_if.sv
+rtl/hlsc_sync.sv
+rtl/hlsc_irq_sync.sv
+rtl/chk/hlsc_irq_sync_chk.sv
+rtl/chk/hlsc_irq_sync_bind.sv
+dv/unit/irq_sync/irq_sync_tb_pkg.sv
+dv/unit/irq_sync/tb_irq_sync.sv

@@ -1,0 +1,908 @@
+// Random and directed traffic through the interrupt synchronizer against models of both cores.
+module tb_irq_sync;
+  import hlsc_pkg::*;
+  import irq_sync_tb_pkg::*;
+
+  localparam int unsigned ERROR_PRINTS = 20;
+  localparam int unsigned WATCHDOG = 5000;
+
+  // SETTINGS
+  int unsigned latency;  // verification delay in cycles
+  int unsigned cycles;
+  int unsigned rb_period;  // mean cycles between rollbacks, 0 for none
+  int unsigned trail_stall;  // percent of cycles in which the trailing core retires nothing
+  int unsigned lead_stall;
+  int unsigned line_idle;  // mean cycles a device line stays low
+  int unsigned nmi_period;  // mean cycles between NMI requests, 0 for none
+  int unsigned handler_max;
+  bit          diverge;  // the lead leaves the logged path in every second replay
+  bit          split_phase;  // a resync into split mode and back
+  bit          reset_phase;  // a reset in mid-traffic
+  bit          wrap_phase;  // numbers jump close to 2^16 early in the run
+  int unsigned seed;
+
+  // CLOCK AND RESET
+  logic        clk = 1'b0;
+  logic        rst_n;
+
+  always #5 clk = !clk;
+
+  // DUT
+  hlsc_cfg_if cfg_bus ();
+  hlsc_rcv_if rcv_bus ();
+  hlsc_rec_if lead_rec ();
+  hlsc_rec_if trail_rec ();
+  hlsc_verify_if verify_bus ();
+  hlsc_fence_if fence_bus ();
+  hlsc_ctl_if ctl_bus ();
+
+  logic [IRQ_EXT_W-1:0] irq_in;
+  logic                 nmi_in;
+  logic [    IRQ_W-1:0] lead_irq;
+  logic                 lead_nmi;
+  logic [    IRQ_W-1:0] trail_irq;
+  logic                 trail_nmi;
+  logic                 trail_fence_en;
+  logic [    SEQ_W-1:0] trail_fence_seq;
+
+  hlsc_irq_sync u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg_bus),
+      .rcv            (rcv_bus),
+      .irq_in         (irq_in),
+      .nmi_in         (nmi_in),
+      .lead_rec       (lead_rec),
+      .trail_rec      (trail_rec),
+      .verify         (verify_bus),
+      .fence          (fence_bus),
+      .ctl            (ctl_bus),
+      .lead_irq       (lead_irq),
+      .lead_nmi       (lead_nmi),
+      .trail_irq      (trail_irq),
+      .trail_nmi      (trail_nmi),
+      .trail_fence_en (trail_fence_en),
+      .trail_fence_seq(trail_fence_seq)
+  );
+
+  // Signals of the interfaces that this unit does not use
+  assign fence_bus.shim_full  = 1'b0;
+  assign fence_bus.sb_full    = 1'b0;
+  assign fence_bus.sb_empty   = 1'b1;
+  assign fence_bus.sb_written = 1'b1;
+  assign rcv_bus.rp_miss_read = 1'b0;
+  assign rcv_bus.rp_left_read = 1'b0;
+  assign ctl_bus.resync_req   = 1'b0;
+  assign ctl_bus.port_stall   = 1'b0;
+  assign ctl_bus.port_reads   = '0;
+
+  // MODEL STATE
+  core_model lead;
+  core_model trail;
+  mode_e mode;
+  longint cycle;
+  int errors;
+
+  // Commit ports and trace registers
+  item_t lead_commit[$];
+  item_t trail_commit[$];
+  logic [SEQ_W-1:0] lead_last;
+  logic [SEQ_W-1:0] trail_last;
+  bit lead_stop;
+  bit trail_stop;
+
+  // Histories by record number
+  item_t lead_hist[int];
+  item_t orig_hist[int];
+  longint lead_cycle[int];
+  longint trail_cycle[int];
+  arch_t lead_snap[int];
+
+  // Verification
+  logic [SEQ_W-1:0] next_verify;
+  logic [SEQ_W-1:0] verified_last;
+  bit verify_stop;
+
+  // Sequencer
+  logic busy;
+  logic discard;
+  logic drain;
+  logic flush;
+  logic seq_load;
+  logic [SEQ_W-1:0] seq_value;
+  logic replay;
+  logic replay_end;
+  logic lead_fence_en;
+  logic [SEQ_W-1:0] lead_fence_seq;
+  logic lead_drain;  // lead fence closed for a resync
+  bit window;  // records up to end_seq re-execute logged events
+  bit end_seen;  // the replay ended in the last cycle
+  logic [SEQ_W-1:0] end_seq;  // last record of the logged path still to replay
+  logic [SEQ_W-1:0] halt_seq;  // lead_last at the halt
+  bit diverged;
+  bit diverge_cut;  // the window ends at the record that left the path
+  bit cut_after;  // that record still completes a logged event (an inserted WFI)
+  logic [SEQ_W-1:0] diverge_seq;
+  mode_e prev_mode;
+  bit force_diverge;
+  bit change_pending;  // the program changed at change_seq, not yet retired
+  logic [SEQ_W-1:0] change_seq;
+  bit miss_seen;
+  bit expect_miss;
+  bit nmi_dropped;
+  bit lead_took_nmi;  // the lead retired an NMI trap in the last cycle
+  longint replay_end_cycle;
+  int rollbacks;
+  int replays_early;
+  int replays_normal;
+  int forced_wfi;
+  int forced_wfi_after_wfi;
+  int forced_mask;
+  int forced_mask_nmi;
+
+  // Devices
+  logic [IRQ_W-1:0] line;
+  longint line_since[IRQ_W];
+  longint line_clear[IRQ_W];
+  longint nmi_since;
+  bit nmi_open;
+  int nmi_high;
+  logic werr_line;
+
+  // Expected events
+  logic [IRQ_W-1:0] lines_prev;
+  logic nmi_prev;
+  bit wfi_open;
+  logic [SEQ_W-1:0] wfi_seq;
+  logic [IRQ_W-1:0] wfi_lines;
+  hlsc_evt_t expect_evt[$];
+  int events_logged;
+  int wakes_logged;
+  int nmis_verified;
+  int irqs_verified;
+  int deliveries;
+  int full_cycles;
+  int max_lag;
+
+  assign cfg_bus.cfg.mode       = mode;
+  assign cfg_bus.cfg.latency    = LAT_W'(latency);
+  assign cfg_bus.cfg.wr_timeout = '0;
+  assign cfg_bus.cfg.region     = '0;
+  assign cfg_bus.cfg.threshold  = '0;
+  assign cfg_bus.cfg.leak       = '0;
+
+  assign rcv_bus.busy           = busy;
+  assign rcv_bus.discard        = discard;
+  assign rcv_bus.drain          = drain;
+  assign rcv_bus.flush          = flush;
+  assign rcv_bus.seq_load       = seq_load;
+  assign rcv_bus.seq_value      = seq_value;
+  assign rcv_bus.replay         = replay;
+  assign rcv_bus.replay_end     = replay_end;
+  assign rcv_bus.safe           = 1'b0;
+  assign ctl_bus.werr_line      = werr_line;
+  assign irq_in                 = line[IRQ_EXT_W-1:0];
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= ERROR_PRINTS) $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int pick(int unsigned range);
+    return int'($urandom_range(range - 1, 0));
+  endfunction
+
+  // LEAD FENCE, REGISTERED AS THE RECOVERY SEQUENCER DOES
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead_fence_en  <= 1'b1;
+      lead_fence_seq <= '1;
+    end else if (busy || lead_drain) begin
+      lead_fence_en  <= 1'b1;
+      lead_fence_seq <= lead_rec.peek_last_seq;
+    end else begin
+      lead_fence_en  <= fence_bus.evt_hold;
+      lead_fence_seq <= fence_bus.evt_seq;
+    end
+  end
+
+  // STATE RESET
+  task automatic clear_model();
+    lead.reset();
+    trail.reset();
+    lead_commit  = {};
+    trail_commit = {};
+    lead_last    = '1;
+    trail_last   = '1;
+    lead_stop    = 1'b0;
+    trail_stop   = 1'b0;
+    lead_hist.delete();
+    orig_hist.delete();
+    lead_cycle.delete();
+    trail_cycle.delete();
+    lead_snap.delete();
+    next_verify    = '0;
+    verified_last  = '1;
+    verify_stop    = 1'b0;
+    busy           = 1'b0;
+    discard        = 1'b0;
+    drain          = 1'b0;
+    flush          = 1'b0;
+    seq_load       = 1'b0;
+    seq_value      = '0;
+    replay         = 1'b0;
+    replay_end     = 1'b0;
+    lead_drain     = 1'b0;
+    window         = 1'b0;
+    end_seen       = 1'b0;
+    diverged       = 1'b0;
+    diverge_cut    = 1'b0;
+    force_diverge  = 1'b0;
+    change_pending = 1'b0;
+    prev_mode      = MODE_ROLLBACK;
+    miss_seen      = 1'b0;
+    expect_miss    = 1'b0;
+    nmi_dropped    = 1'b0;
+    lead_took_nmi  = 1'b0;
+    line           = '0;
+    werr_line      = 1'b0;
+    nmi_in         = 1'b0;
+    nmi_open       = 1'b0;
+    nmi_high       = 0;
+    lines_prev     = '0;
+    nmi_prev       = 1'b0;
+    wfi_open       = 1'b0;
+    expect_evt     = {};
+    mode           = MODE_ROLLBACK;
+    for (int i = 0; i < IRQ_W; i++) begin
+      line_since[i] = -1;
+      line_clear[i] = -1;
+    end
+    lead_rec.valid          = '0;
+    lead_rec.rec            = '0;
+    lead_rec.last_seq       = '1;
+    lead_rec.peek_last_seq  = '1;
+    trail_rec.valid         = '0;
+    trail_rec.rec           = '0;
+    trail_rec.last_seq      = '1;
+    trail_rec.peek_last_seq = '1;
+    verify_bus.valid        = '0;
+    verify_bus.rec          = '0;
+  endtask
+
+  // EXPECTED EVENTS FROM THE LEAD RECORDS NOW ON THE PORT
+  task automatic expect_events(ref item_t items[$]);
+    hlsc_evt_t appended[$];
+    foreach (items[k]) begin
+      item_t it;
+      bit    trap_evt;
+      bit    logged;
+      it       = items[k];
+      trap_evt = it.kind == KIND_TRAP && it.trap_kind != TRAP_EXC;
+      if (diverge_cut && !cut_after && window && it.seq == diverge_seq) window = 1'b0;
+      logged = mode != MODE_SPLIT && !(window && seq_at_or_before(it.seq, end_seq));
+      if (window && seq_before(end_seq, it.seq)) begin
+        window = 1'b0;
+        logged = mode != MODE_SPLIT;
+      end
+
+      if (wfi_open) begin
+        if (!trap_evt && logged) begin
+          appended.push_back('{seq: wfi_seq, kind: EVT_WAKE, lines: wfi_lines | lines_prev});
+        end
+        wfi_open = 1'b0;
+      end
+      if (trap_evt && logged) begin
+        appended.push_back('{seq: it.seq - 1'b1,
+                           kind: it.trap_kind == TRAP_NMI ? EVT_NMI : EVT_IRQ,
+                           lines: it.trap_kind == TRAP_NMI ? '0 : line_of_cause(it.cause)});
+      end
+      if (diverge_cut && cut_after && window && it.seq == diverge_seq) window = 1'b0;
+      if (it.kind == KIND_WFI && mode != MODE_SPLIT) begin
+        wfi_open  = 1'b1;
+        wfi_seq   = it.seq;
+        wfi_lines = '0;
+      end
+    end
+    if (wfi_open) wfi_lines = wfi_lines | lines_prev;
+    events_logged += appended.size();
+    foreach (appended[k]) if (appended[k].kind == EVT_WAKE) wakes_logged++;
+    expect_evt = appended;
+  endtask
+
+  // CHECKS ON THE OUTPUTS OF THIS CYCLE
+  task automatic check_outputs();
+    // Event reports
+    if (ctl_bus.evt_valid != (expect_evt.size() != 0)) begin
+      fail($sformatf(
+           "event report %0b, expected %0d events (S=%0d), replay window %0b to %0d",
+           ctl_bus.evt_valid,
+           expect_evt.size(),
+           expect_evt.size() != 0 ? expect_evt[0].seq : 0,
+           window,
+           end_seq
+           ));
+    end else if (ctl_bus.evt_valid && ctl_bus.evt != expect_evt[$]) begin
+      fail($sformatf(
+           "event S=%0d kind %s lines %b, expected S=%0d kind %s lines %b",
+           ctl_bus.evt.seq,
+           ctl_bus.evt.kind.name(),
+           ctl_bus.evt.lines,
+           expect_evt[$].seq,
+           expect_evt[$].kind.name(),
+           expect_evt[$].lines
+           ));
+    end
+
+    // Lead lines masked while the log is nearly full, except for a lead that sleeps
+    // after a WFI and has seen a line already. The occupancy is read from the design,
+    // because the model does not follow verification entry by entry.
+    if (mode != MODE_SPLIT && u_dut.lstep_q == 2'd0 &&
+        4'(u_dut.tail_q - u_dut.head_q) >= 4'(EVT_MASK_AT) &&
+        !(wfi_open && ((wfi_lines | lines_prev) != '0 || nmi_prev))) begin
+      full_cycles++;
+      if (lead_irq != '0 || lead_nmi) fail("lead lines presented with the log nearly full");
+    end
+
+    // Split mode
+    if (mode == MODE_SPLIT && !busy && !drain && prev_mode == MODE_SPLIT) begin
+      if (trail_fence_en) fail("trailing fence in force in split mode");
+      if (trail_irq != lead_irq) fail("split mode lines differ between the cores");
+      if (ctl_bus.evt_valid) fail("event logged in split mode");
+    end
+
+    // A dropped NMI is latched again. The latch may still be masked, or already taken.
+    if (nmi_dropped && (lead_nmi || u_dut.lead_latch_q || lead_took_nmi)) nmi_dropped = 1'b0;
+    if (nmi_dropped && !replay && cycle > replay_end_cycle + 20) begin
+      fail("NMI dropped at the end of a replay was not presented again");
+      nmi_dropped = 1'b0;
+    end
+
+    if (rcv_bus.rp_miss_evt) begin
+      miss_seen = 1'b1;
+      if (!diverged) fail("replay miss reported although the lead kept to the logged path");
+    end
+  endtask
+
+  // RETIREMENTS OF THIS CYCLE
+  task automatic retire_cores();
+    item_t items[$];
+    arch_t snaps[$];
+    int    width;
+    lead_rec.valid = '0;
+    lead_rec.rec   = '0;
+    for (int k = 0; k < lead_commit.size(); k++) begin
+      lead_rec.valid[k] = 1'b1;
+      lead_rec.rec[k]   = to_rec(lead_commit[k]);
+    end
+    lead_rec.last_seq = lead_last;
+    expect_events(lead_commit);
+
+    trail_rec.valid = '0;
+    trail_rec.rec   = '0;
+    for (int k = 0; k < trail_commit.size(); k++) begin
+      trail_rec.valid[k] = 1'b1;
+      trail_rec.rec[k]   = to_rec(trail_commit[k]);
+    end
+    trail_rec.last_seq = trail_last;
+
+    // Lead
+    width = (pick(100) < lead_stall) ? 0 : 1 + pick(2);
+    if (lead_stop || flush || seq_load) width = 0;
+    lead.step(lead_irq, lead_nmi, lead_fence_en, lead_fence_seq, width, items, snaps);
+    lead_took_nmi = 1'b0;
+    foreach (items[k]) begin
+      int n;
+      n = int'(items[k].seq);
+      if (replay && !replay_end && !diverged && orig_hist.exists(
+              n
+          ) && !same_item(
+              items[k], orig_hist[n]
+          )) begin
+        if (force_diverge) leave_path(items[k]);
+        else begin
+          fail($sformatf(
+               "replayed lead record %s, before the rollback %s",
+               item_str(
+                   items[k]
+               ),
+               item_str(
+                   orig_hist[n]
+               )
+               ));
+        end
+      end
+      if (change_pending && items[k].seq == change_seq) change_pending = 1'b0;
+      if (items[k].kind == KIND_TRAP && items[k].trap_kind == TRAP_NMI) lead_took_nmi = 1'b1;
+      lead_hist[n]  = items[k];
+      lead_cycle[n] = cycle;
+      lead_snap[n]  = snaps[k];
+      trail_cycle.delete(n);
+      if (items[k].kind == KIND_TRAP && items[k].trap_kind == TRAP_IRQ) begin
+        for (int i = 0; i < IRQ_W; i++) begin
+          if (line_of_cause(items[k].cause) [i] && mode == MODE_SPLIT && line_clear[i] < 0) begin
+            line_clear[i] = cycle + 5 + pick(20);
+          end
+        end
+      end
+      lead_last = items[k].seq;
+    end
+    lead_commit = items;
+    lead_rec.peek_last_seq = lead_last;
+
+    // Trailing core
+    width = (pick(100) < trail_stall) ? 0 : 1 + pick(2);
+    if (trail_stop || flush || seq_load) width = 0;
+    trail.step(trail_irq, trail_nmi, trail_fence_en, trail_fence_seq, width, items, snaps);
+    foreach (items[k]) begin
+      int n;
+      n = int'(items[k].seq);
+      if (mode != MODE_SPLIT) begin
+        if (!lead_hist.exists(n) || !lead_cycle.exists(n)) begin
+          fail($sformatf("trailing record %s before the lead retired it", item_str(items[k])));
+        end else if (!same_item(items[k], lead_hist[n])) begin
+          fail($sformatf(
+               "trailing record %s, lead record %s", item_str(items[k]), item_str(lead_hist[n])));
+        end else begin
+          if (cycle - lead_cycle[n] > max_lag) max_lag = int'(cycle - lead_cycle[n]);
+          if (items[k].kind == KIND_TRAP && items[k].trap_kind != TRAP_EXC) deliveries++;
+        end
+      end
+      trail_cycle[n] = cycle;
+      trail_last = items[k].seq;
+    end
+    trail_commit = items;
+    trail_rec.peek_last_seq = trail_last;
+  endtask
+
+  // VERIFICATION
+  task automatic verify_records();
+    verify_bus.valid = '0;
+    verify_bus.rec   = '0;
+    if (mode == MODE_SPLIT || verify_stop || busy) return;
+    for (int k = 0; k < 2; k++) begin
+      int n;
+      n = int'(next_verify);
+      if (!lead_cycle.exists(n) || !trail_cycle.exists(n)) break;
+      if (cycle < lead_cycle[n] + latency || cycle < trail_cycle[n] + 2) break;
+      verify_bus.valid[k] = 1'b1;
+      verify_bus.rec[k]   = to_rec(lead_hist[n]);
+      verified_last       = next_verify;
+      next_verify         = next_verify + 1'b1;
+      if (lead_hist[n].kind == KIND_TRAP && lead_hist[n].trap_kind == TRAP_NMI) begin
+        nmis_verified++;
+        nmi_open = 1'b0;
+      end
+      if (lead_hist[n].kind == KIND_TRAP && lead_hist[n].trap_kind == TRAP_IRQ) begin
+        irqs_verified++;
+        for (int i = 0; i < IRQ_W; i++) begin
+          if (line_of_cause(lead_hist[n].cause) [i] && line_clear[i] < 0) begin
+            line_clear[i] = cycle + pick(20);
+          end
+        end
+      end
+    end
+  endtask
+
+  // DEVICES
+  task automatic drive_devices(bit quiet);
+    bit lead_waking;
+    // A line may not drop between a wake of the lead and its next boundary, because the
+    // trailing core would then trap where the lead did not (a compare fault by design).
+    // The synchronizer delays a drop by three cycles, so the device also keeps its line
+    // while a WFI is a few records ahead of the lead.
+    lead_waking = lead.sleeping || lead.wfi_ahead(8) ||
+        (lead_hist.exists(int'(lead_last)) && lead_hist[int'(lead_last)].kind == KIND_WFI);
+    for (int i = 0; i < IRQ_W; i++) begin
+      if (line[i]) begin
+        if (line_clear[i] >= 0 && cycle >= line_clear[i] && !lead_waking) begin
+          line[i]       = 1'b0;
+          line_clear[i] = -1;
+        end else if (cycle - line_since[i] > 4000 && !busy && !replay) begin
+          fail($sformatf(
+               "line %0d high for %0d cycles without being served", i, cycle - line_since[i]));
+          line_since[i] = cycle;
+        end
+      end else if (!quiet && line_idle != 0 && pick(line_idle) == 0) begin
+        line[i]       = 1'b1;
+        line_since[i] = cycle;
+        line_clear[i] = -1;
+      end
+    end
+    werr_line = line[IRQ_W-1];
+
+    if (nmi_high > 0) begin
+      nmi_high--;
+      if (nmi_high == 0) nmi_in = 1'b0;
+    end else if (nmi_open) begin
+      if (cycle - nmi_since > 6000) begin
+        fail("NMI request not taken and verified");
+        nmi_open = 1'b0;
+      end
+    end else if (!quiet && mode != MODE_SPLIT && nmi_period != 0 && pick(nmi_period) == 0) begin
+      nmi_in    = 1'b1;
+      nmi_high  = 3;
+      nmi_open  = 1'b1;
+      nmi_since = cycle;
+    end
+  endtask
+
+  // ONE CYCLE
+  task automatic tick(bit quiet = 1'b0);
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    if (end_seen) begin
+      window   = 1'b0;
+      end_seen = 1'b0;
+    end
+    retire_cores();
+    if (replay_end) end_seen = 1'b1;
+    verify_records();
+    drive_devices(quiet);
+    lines_prev = lead_irq;
+    nmi_prev   = lead_nmi;
+    prev_mode  = mode;
+  endtask
+
+  // ROLLBACK
+  // Verification stops at the fault. The cores are halted and loaded with the state of
+  // the last verified record, and the lead then replays the retained events.
+  task automatic rollback();
+    logic  [SEQ_W-1:0] resume;
+    int                idle;
+    arch_t             state;
+    rollbacks++;
+    verify_stop = 1'b1;
+    tick();
+    busy    = 1'b1;
+    discard = 1'b1;
+    // A replay cut short ends here, so a dropped NMI is looked for from now on
+    if (replay) replay_end_cycle = cycle;
+    replay = 1'b0;
+    force_diverge    = 1'b0;
+    repeat (1 + pick(4)) tick();
+    lead_stop  = 1'b1;
+    trail_stop = 1'b1;
+    idle       = 0;
+    while (idle < 3) begin
+      tick();
+      idle = (lead_rec.valid == '0 && trail_rec.valid == '0) ? idle + 1 : 0;
+    end
+
+    // Flush, then load both cores with the shadow
+    flush = 1'b1;
+    tick();
+    flush    = 1'b0;
+    wfi_open = 1'b0;
+    halt_seq = lead_last;
+    // Events retained from a replay cut short by this rollback lie past the halt
+    if (!(window && seq_before(lead_last, end_seq))) end_seq = lead_last;
+    resume = verified_last + 1'b1;
+    orig_hist.delete();
+    for (logic [SEQ_W-1:0] n = resume; n != end_seq + 1'b1; n++) begin
+      if (lead_hist.exists(int'(n))) orig_hist[int'(n)] = lead_hist[int'(n)];
+      lead_cycle.delete(int'(n));
+      trail_cycle.delete(int'(n));
+    end
+    if (lead_snap.exists(int'(verified_last))) state = lead_snap[int'(verified_last)];
+    else begin
+      lead.reset();
+      state = lead.arch;
+    end
+    lead.load(state);
+    trail.load(state);
+    lead_last   = verified_last;
+    trail_last  = verified_last;
+    next_verify = resume;
+    seq_load    = 1'b1;
+    seq_value   = resume;
+    tick();
+    seq_load = 1'b0;
+    repeat (20) tick();
+
+    // Resume and replay
+    window        = 1'b1;
+    diverged      = 1'b0;
+    diverge_cut   = 1'b0;
+    miss_seen     = 1'b0;
+    expect_miss   = 1'b0;
+    // A change of the program that the lead has not reached yet still takes it off the path
+    force_diverge = change_pending;
+    if (diverge && rollbacks % 2 == 0 && !change_pending) begin
+      force_diverge = 1'b1;
+      if (rollbacks % 4 == 0) begin
+        // Both cores run the changed program, so that they stay in lockstep. The extra WFI
+        // often goes right after a logged WFI, whose wake it then ends.
+        logic [SEQ_W-1:0] at;
+        at = resume + SEQ_W'(pick(12));
+        if (rollbacks % 8 == 0 || pick(2) == 0) begin
+          for (logic [SEQ_W-1:0] n = resume; orig_hist.exists(int'(n + 1'b1)); n++) begin
+            if (orig_hist[int'(n)].kind == KIND_WFI &&
+                orig_hist[int'(n+1'b1)].kind != KIND_TRAP) begin
+              at = n + 1'b1;
+              forced_wfi_after_wfi++;
+              break;
+            end
+          end
+        end
+        forced_wfi++;
+        lead.inserted[int'(at)]  = 1'b1;
+        trail.inserted[int'(at)] = 1'b1;
+        change_pending           = 1'b1;
+        change_seq               = at;
+      end else begin
+        // Both cores keep interrupts disabled where the lead took a retained IRQ. The
+        // first one with a retained NMI after it is preferred, so that an NMI is dropped.
+        bit               found;
+        bit               nmi_after;
+        logic [SEQ_W-1:0] pick_seq;
+        found     = 1'b0;
+        nmi_after = 1'b0;
+        for (logic [SEQ_W-1:0] n = end_seq; seq_at_or_before(resume, n); n--) begin
+          if (orig_hist.exists(int'(n)) && orig_hist[int'(n)].kind == KIND_TRAP) begin
+            if (orig_hist[int'(n)].trap_kind == TRAP_NMI) nmi_after = 1'b1;
+            if (orig_hist[int'(n)].trap_kind == TRAP_IRQ && (nmi_after || !found)) begin
+              found    = 1'b1;
+              pick_seq = n;
+            end
+          end
+          if (n == resume) break;
+        end
+        if (found) begin
+          forced_mask++;
+          if (nmi_after) forced_mask_nmi++;
+          lead.masked[int'(pick_seq)]  = 1'b1;
+          trail.masked[int'(pick_seq)] = 1'b1;
+          change_pending               = 1'b1;
+          change_seq                   = pick_seq;
+        end
+      end
+    end
+    busy        = 1'b0;
+    discard     = 1'b0;
+    lead_stop   = 1'b0;
+    trail_stop  = 1'b0;
+    verify_stop = 1'b0;
+    replay      = 1'b1;
+  endtask
+
+  // Replay end as the sequencer decides it
+  task automatic watch_replay();
+    if (!replay) return;
+    if (replay_end) begin
+      replay           = 1'b0;
+      replay_end       = 1'b0;
+      force_diverge    = 1'b0;
+      replay_end_cycle = cycle;
+      if (expect_miss && !miss_seen) fail("the lead left the logged path without a replay miss");
+      return;
+    end
+    if (miss_seen || (seq_at_or_before(halt_seq, lead_rec.last_seq) && !rcv_bus.rp_left_evt)) begin
+      if (miss_seen) replays_early++;
+      else replays_normal++;
+      replay_end = 1'b1;
+    end
+  endtask
+
+  // A forced departure from the logged path must be reported as a miss
+  function automatic void leave_path(item_t it);
+    item_t was;
+    bit    refused;
+    diverged = 1'b1;
+    was      = orig_hist[int'(it.seq)];
+    // A record where the logged trap was taken before misses, and its event is dropped
+    refused  = was.kind == KIND_TRAP && was.trap_kind != TRAP_EXC;
+    if (refused || it.kind != KIND_WFI) begin
+      expect_miss = 1'b1;
+      cut_after   = 1'b0;
+    end else begin
+      // An extra WFI misses unless the next retained event is at its number, or without
+      // one, unless it is the number of the halt
+      bit               found;
+      logic [SEQ_W-1:0] event_seq;
+      found = 1'b0;
+      for (logic [SEQ_W-1:0] m = it.seq; m != end_seq && !found; m++) begin
+        item_t after;
+        after = orig_hist.exists(int'(m + 1'b1)) ? orig_hist[int'(m+1'b1)] : '0;
+        if ((orig_hist.exists(
+                int'(m)
+            ) && orig_hist[int'(m)].kind == KIND_WFI) ||
+                (after.kind == KIND_TRAP && after.trap_kind != TRAP_EXC)) begin
+          found     = 1'b1;
+          event_seq = m;
+        end
+      end
+      expect_miss = found ? event_seq != it.seq : seq_before(it.seq, halt_seq);
+      cut_after   = 1'b1;
+    end
+    if (expect_miss) begin
+      diverge_cut = 1'b1;
+      diverge_seq = it.seq;
+      // Logged events from here on are dropped at the end of the replay
+      for (logic [SEQ_W-1:0] m = it.seq; orig_hist.exists(int'(m)); m++) begin
+        if (orig_hist[int'(m)].kind == KIND_TRAP && orig_hist[int'(m)].trap_kind == TRAP_NMI) begin
+          nmi_dropped = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // RESYNC INTO OR OUT OF SPLIT MODE
+  task automatic resync(mode_e next_mode, logic [SEQ_W-1:0] jump = '0);
+    int    guard;
+    arch_t state;
+    lead_drain = 1'b1;
+    drain      = 1'b1;
+    guard      = 0;
+    do begin
+      tick(1'b1);
+      guard++;
+    end while (guard < 3000 &&
+               (lead_rec.valid != '0 ||
+                (mode != MODE_SPLIT && (trail_last != lead_last || verified_last != lead_last))));
+    if (guard >= 3000) fail("resync drain did not finish");
+    busy       = 1'b1;
+    drain      = 1'b0;
+    lead_stop  = 1'b1;
+    trail_stop = 1'b1;
+    repeat (4) tick(1'b1);
+    flush = 1'b1;
+    tick(1'b1);
+    flush = 1'b0;
+    state = lead.arch;
+    if (jump != '0) begin
+      // Sequence numbers move on by the jump, as if that many records had retired. The
+      // histories are cleared, because their numbers come round again after the wrap.
+      state.next_seq = state.next_seq + jump;
+      lead_last      = lead_last + jump;
+      lead_hist.delete();
+      lead_cycle.delete();
+      trail_cycle.delete();
+      lead_snap.delete();
+      lead_snap[int'(lead_last)] = state;
+    end
+    lead.load(state);
+    trail.load(state);
+    trail_last    = lead_last;
+    verified_last = lead_last;
+    next_verify   = lead_last + 1'b1;
+    seq_load      = 1'b1;
+    seq_value     = lead_last + 1'b1;
+    tick(1'b1);
+    seq_load = 1'b0;
+    repeat (20) tick(1'b1);
+    mode       = next_mode;
+    busy       = 1'b0;
+    lead_drain = 1'b0;
+    lead_stop  = 1'b0;
+    trail_stop = 1'b0;
+    wfi_open   = 1'b0;
+  endtask
+
+  // Split mode: both cores see the lines directly and each takes one NMI per request
+  task automatic split_test();
+    int lead_nmis;
+    int trail_nmis;
+    resync(MODE_SPLIT);
+    repeat (300) tick();
+    nmi_open = 1'b0;
+    lead_nmis = 0;
+    trail_nmis = 0;
+    nmi_in = 1'b1;
+    nmi_high = 3;
+    repeat (300) begin
+      tick();
+      foreach (lead_commit[k]) begin
+        if (lead_commit[k].kind == KIND_TRAP && lead_commit[k].trap_kind == TRAP_NMI) lead_nmis++;
+      end
+      foreach (trail_commit[k]) begin
+        if (trail_commit[k].kind == KIND_TRAP && trail_commit[k].trap_kind == TRAP_NMI) begin
+          trail_nmis++;
+        end
+      end
+    end
+    if (lead_nmis != 1 || trail_nmis != 1) begin
+      fail($sformatf(
+           "split mode NMI taken %0d times by the lead, %0d by the trailing core",
+           lead_nmis,
+           trail_nmis
+           ));
+    end
+    resync(MODE_ROLLBACK);
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic mid_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (!trail_fence_en || trail_fence_seq != '1 || lead_irq != '0 || lead_nmi ||
+          trail_irq != '0 || trail_nmi || ctl_bus.evt_valid || rcv_bus.rp_miss_evt ||
+          rcv_bus.rp_left_evt) begin
+        fail("outputs not at their reset values during reset");
+      end
+    end
+    clear_model();
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (!trail_fence_en || trail_fence_seq != '1) fail("trailing fence open after reset");
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned reset_at;
+    int unsigned split_at;
+    if (!$value$plusargs("lat=%d", latency)) latency = 64;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("rollback=%d", rb_period)) rb_period = 1500;
+    if (!$value$plusargs("stall=%d", trail_stall)) trail_stall = 30;
+    if (!$value$plusargs("lead_stall=%d", lead_stall)) lead_stall = 10;
+    if (!$value$plusargs("line_idle=%d", line_idle)) line_idle = 400;
+    if (!$value$plusargs("nmi=%d", nmi_period)) nmi_period = 2500;
+    if (!$value$plusargs("handler=%d", handler_max)) handler_max = 6;
+    diverge     = $test$plusargs("diverge");
+    split_phase = $test$plusargs("split");
+    reset_phase = $test$plusargs("midreset");
+    wrap_phase  = $test$plusargs("wrap");
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+
+    lead = new("lead");
+    trail = new("trail");
+    lead.handler_max = handler_max;
+    trail.handler_max = handler_max;
+    errors = 0;
+    cycle = 0;
+    clear_model();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    reset_at = cycles / 3;
+    split_at = cycles / 2;
+    while (cycle < longint'(cycles)) begin
+      tick();
+      watch_replay();
+      if (reset_phase && cycle == longint'(reset_at)) mid_reset();
+      if (split_phase && cycle == longint'(split_at) && !replay) split_test();
+      if (wrap_phase && cycle == 200 && !replay)
+        resync(MODE_ROLLBACK, 16'(-int'(lead_last) - 3000));
+      if (rb_period != 0 && !busy && !replay_end && pick(rb_period) == 0) rollback();
+      if (cycle - (lead_cycle.exists(
+              int'(lead_last)
+          ) ? lead_cycle[int'(lead_last)] : cycle) > WATCHDOG && !lead.sleeping) begin
+        fail("lead core made no progress");
+        break;
+      end
+    end
+
+    // Drain: no new requests, every open one must be served
+    repeat (6000) begin
+      tick(1'b1);
+      watch_replay();
+    end
+    if (nmi_open) fail("NMI request still open at the end");
+    for (int i = 0; i < IRQ_W; i++) begin
+      if (line[i]) fail($sformatf("line %0d still high at the end", i));
+    end
+    if (trail_last != lead_last) fail("trailing core did not catch up with the lead");
+
+    $display("lead %0d records, %0d rollbacks (%0d normal, %0d early replay ends)",
+             int'(lead_last) + 1, rollbacks, replays_normal, replays_early);
+    $display("%0d events logged (%0d wake), %0d trailing deliveries, %0d IRQ and %0d NMI verified",
+             events_logged, wakes_logged, deliveries, irqs_verified, nmis_verified);
+    $display("%0d cycles with the log nearly full, largest trailing lag %0d cycles", full_cycles,
+             max_lag);
+    if (diverge) begin
+      $display(
+          "forced departures: %0d extra WFI (%0d after a WFI), %0d masked IRQ (%0d before an NMI)",
+          forced_wfi, forced_wfi_after_wfi, forced_mask, forced_mask_nmi);
+    end
+    if (events_logged == 0 || deliveries == 0) fail("the run delivered no event");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,208 @@
+// Assertions on the halt handshake, the state-load sequence, the lead fence and the replay.
+module hlsc_recovery_chk
+  import hlsc_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  fm_rollback,
+    input logic                                  fm_safe,
+    input logic                                  busy,
+    input logic                                  discard,
+    input logic                                  drain,
+    input logic                                  flush,
+    input logic                                  seq_load,
+    input logic                                  replay,
+    input logic                                  replay_end,
+    input logic                                  safe,
+    input logic                                  rp_miss_read,
+    input logic                                  rp_miss_evt,
+    input logic                                  shim_full,
+    input logic                                  sb_full,
+    input logic                                  evt_hold,
+    input logic        [SEQ_W-1:0]               evt_seq,
+    input logic        [SEQ_W-1:0]               lead_peek,
+    input logic                                  resync_ack,
+    input logic                                  rb_active,
+    input logic                                  rs_active,
+    input logic                                  rb_done,
+    input logic        [     15:0]               rb_cycles,
+    input logic                                  fault_valid,
+    input hlsc_fault_t                           fault_info,
+    input logic                                  lead_fence_en,
+    input logic        [SEQ_W-1:0]               lead_fence_seq,
+    input logic                                  lead_halt_req,
+    input logic                                  trail_halt_req,
+    input logic                                  lead_halted,
+    input logic                                  trail_halted,
+    input logic        [      1:0]               sl_valid,
+    input logic        [      1:0][SL_IDX_W-1:0] sl_idx,
+    input logic                                  timed_out_q
+);
+
+  logic       both_halted;
+  logic [6:0] halt_age;  // cycles since the halt request rose, saturating
+
+  assign both_halted = lead_halted && trail_halted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !lead_halt_req) halt_age <= '0;
+    else if (halt_age != '1) halt_age <= halt_age + 1'b1;
+  end
+
+  // HALT HANDSHAKE
+  a_halt_together :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_halt_req == trail_halt_req);
+
+  a_halt_rise_after_halted_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lead_halt_req
+  ) |-> $past(
+      !lead_halted && !trail_halted
+  ));
+
+  a_halt_fall_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      lead_halt_req
+  ) |-> $past(
+      sl_valid == 2'b01 && sl_idx[0] == SL_IDX_W'(SL_LAST)
+  ));
+
+  a_halt_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lead_halt_req
+  ) ##0 (lead_halt_req && !both_halted) [* HALT_TIMEOUT] |=> fault_valid &&
+      fault_info.src == FSRC_HALTTO);
+
+  a_halt_timeout_only_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_valid && fault_info.src == FSRC_HALTTO |->
+      $past(
+      lead_halt_req && !both_halted
+  ) && $past(
+      halt_age
+  ) == 7'(HALT_TIMEOUT - 1));
+
+  a_fault_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_valid |-> fault_info.src inside {FSRC_HALTTO, FSRC_REPLAY} && fault_info.seq == '0 &&
+      !fault_info.slot && fault_info.diff == '0 && fault_info.pc == '0);
+
+  a_safe_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      safe |=> safe && lead_halt_req && discard && lead_fence_en);
+
+  // FLUSH AND STATE LOAD
+  a_flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !flush);
+
+  a_flush_when_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> lead_halt_req && ($past(
+      both_halted
+  ) || timed_out_q));
+
+  a_seq_load_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_load |-> $past(flush));
+
+  a_load_while_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid != '0 |-> lead_halt_req);
+
+  a_load_slot1_with_slot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid[1] |-> sl_valid[0]);
+
+  a_load_first :
+  assert property (@(posedge clk) disable iff (!rst_n) sl_valid != '0 && $past(
+      sl_valid
+  ) == '0 |-> $past(
+      seq_load
+  ) && sl_valid == 2'b11 && sl_idx[0] == SL_IDX_W'(1) && sl_idx[1] == SL_IDX_W'(2));
+
+  a_load_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sl_valid == 2'b11 |=> sl_valid[0] && sl_idx[0] == $past(
+      sl_idx[0]
+  ) + SL_IDX_W'(2) &&
+      (sl_valid[1] ? sl_idx[1] == sl_idx[0] + SL_IDX_W'(1) : sl_idx[0] == SL_IDX_W'(SL_LAST)));
+
+  a_load_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sl_valid == 2'b01 |-> sl_idx[0] == SL_IDX_W'(SL_LAST));
+
+  // LEAD FENCE
+  a_fence_closed_in_halt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_halt_req |-> lead_fence_en && lead_fence_seq == $past(
+      lead_peek
+  ));
+
+  a_fence_closed_on_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      shim_full || sb_full
+  ) |-> lead_fence_en && lead_fence_seq == $past(
+      lead_peek
+  ));
+
+  a_fence_at_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      evt_hold && !shim_full && !sb_full
+  ) && !lead_halt_req && !$past(
+      drain
+  ) |-> lead_fence_en && lead_fence_seq == $past(
+      evt_seq
+  ));
+
+  a_fence_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      !evt_hold && !shim_full && !sb_full && !drain && !lead_halt_req
+  ) && !lead_halt_req |-> !lead_fence_en);
+
+  // REPLAY
+  a_replay_after_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      replay
+  ) |-> $fell(
+      lead_halt_req
+  ) && rb_done);
+
+  a_replay_end_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_end |-> replay);
+
+  a_replay_end_last :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_end |=> !replay);
+
+  a_replay_fault_at_early_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_valid && fault_info.src == FSRC_REPLAY |->
+      replay_end && $past(
+      rp_miss_read || rp_miss_evt
+  ));
+
+  a_early_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay && !replay_end && !fm_safe && !fm_rollback && (rp_miss_read || rp_miss_evt) |=>
+      replay_end);
+
+  // STATUS AND COMMANDS
+  a_busy_not_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) !(busy && drain));
+
+  a_resync_keeps_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_active |-> !discard);
+
+  a_resync_ack_last_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resync_ack |-> rs_active && sl_valid == 2'b01 ##1 !lead_halt_req);
+
+  a_rb_done_at_halt_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_done |-> $fell(
+      lead_halt_req
+  ) && $past(
+      rb_active
+  ));
+
+  a_rollback_time :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_done |-> rb_cycles <= 16'd150);
+
+  a_rollback_ignored_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) fm_rollback && busy |=> !$rose(rb_active));
+
+endmodule

@@ -1,0 +1,356 @@
+// Rollback, resync and safe-state sequencer with the lead fence and the state-load ports.
+module hlsc_recovery
+  import hlsc_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+           hlsc_cfg_if.unit                             cfg,
+           hlsc_rcv_if.rcv                              rcv,
+           hlsc_fm_if.rcv                               fm,
+           hlsc_ctl_if.rcv                              ctl,
+           hlsc_fence_if.rcv                            fence,
+           hlsc_shadow_if.rcv                           shadow,
+           hlsc_rec_if.snk                              lead_rec,
+           hlsc_rec_if.snk                              trail_rec,
+           hlsc_fault_if.src                            fault,
+    output logic                                        lead_fence_en,
+    output logic              [SEQ_W-1:0]               lead_fence_seq,
+    output logic                                        lead_halt_req,
+    input  logic                                        lead_halted,
+    output logic              [      1:0]               lead_sl_valid,
+    output logic              [      1:0][SL_IDX_W-1:0] lead_sl_idx,
+    output logic              [      1:0][    XLEN-1:0] lead_sl_data,
+    output logic                                        trail_halt_req,
+    input  logic                                        trail_halted,
+    output logic              [      1:0]               trail_sl_valid,
+    output logic              [      1:0][SL_IDX_W-1:0] trail_sl_idx,
+    output logic              [      1:0][    XLEN-1:0] trail_sl_data
+);
+
+  localparam int unsigned LOAD_CYCLES = (SL_LAST + 1) / 2;  // two entries a cycle
+  localparam int unsigned LOAD_CNT_W = $clog2(LOAD_CYCLES);
+  localparam int unsigned HALT_CNT_W = $clog2(HALT_TIMEOUT);
+  localparam int unsigned RB_CNT_W = 16;
+
+  typedef enum logic [3:0] {
+    ST_IDLE   = 4'd0,
+    ST_QUIET  = 4'd1,  // resync: wait until every accepted lead read has retired
+    ST_DRAIN  = 4'd2,  // resync: wait until everything retired is written and verified
+    ST_HALT   = 4'd3,
+    ST_FLUSH  = 4'd4,
+    ST_LOAD   = 4'd5,
+    ST_RESUME = 4'd6,  // last load cycle on the ports
+    ST_REPLAY = 4'd7,
+    ST_END    = 4'd8,  // last replay cycle
+    ST_SAFE   = 4'd9
+  } state_e;
+
+  state_e                  state_q;
+  state_e                  state_next;
+  logic                    resync_q;  // the running sequence is a resync
+  logic                    resync_next;
+  logic                    pending_q;  // rollback decided while the cores were still halted
+  logic   [LOAD_CNT_W-1:0] load_q;
+  logic   [HALT_CNT_W-1:0] halt_cnt_q;
+  logic                    timed_out_q;
+  logic                    safe_flushed_q;
+  logic   [     SEQ_W-1:0] end_seq_q;  // lead_last at the halt
+  logic   [  RB_CNT_W-1:0] rb_count_q;
+
+  logic                    both_halted;
+  logic                    none_halted;
+  logic                    lockstep;
+  logic                    rollback_req;
+  logic                    drained;
+  logic                    replay_early;
+  logic                    replay_done;
+  logic                    reads_retired;
+  logic   [           7:0] loads_q;  // lead load-class records since reset or the last flush
+  logic   [           1:0] loads_now;
+  logic                    timeout_now;
+  logic                    safe_flush;
+
+  assign both_halted = lead_halted && trail_halted;
+  assign none_halted = !lead_halted && !trail_halted;
+  assign lockstep = cfg.cfg.mode != MODE_SPLIT;
+  assign rollback_req = fm.rollback || pending_q;
+
+  assign drained = fence.sb_written && fence.sb_empty &&
+                   lead_rec.peek_last_seq == lead_rec.last_seq &&
+                   (!lockstep || (trail_rec.last_seq == lead_rec.last_seq &&
+                                  shadow.last_seq == lead_rec.last_seq));
+
+  assign loads_now =
+      2'(lead_rec.valid[0] && (lead_rec.rec[0].kind == KIND_LOAD || lead_rec.rec[0].laf)) +
+      2'(lead_rec.valid[1] && (lead_rec.rec[1].kind == KIND_LOAD || lead_rec.rec[1].laf));
+  assign reads_retired = ctl.port_reads == loads_q;
+
+  assign replay_early = rcv.rp_miss_read || rcv.rp_miss_evt;
+  assign replay_done = seq_at_or_before(
+      end_seq_q, lead_rec.last_seq
+  ) && !rcv.rp_left_read && !rcv.rp_left_evt;
+
+  assign timeout_now = lead_halt_req && !both_halted && !timed_out_q &&
+                       halt_cnt_q == HALT_CNT_W'(HALT_TIMEOUT - 1);
+  assign safe_flush = state_q == ST_SAFE && !safe_flushed_q && (both_halted || timed_out_q);
+
+  // SEQUENCER
+  always_comb begin
+    state_next  = state_q;
+    resync_next = resync_q;
+    case (state_q)
+      ST_IDLE: begin
+        if (fm.safe) begin
+          if (none_halted) state_next = ST_SAFE;
+        end else if (rollback_req) begin
+          if (none_halted) begin
+            state_next  = ST_HALT;
+            resync_next = 1'b0;
+          end
+        end else if (ctl.resync_req) begin
+          state_next  = ST_QUIET;
+          resync_next = 1'b1;
+        end
+      end
+      ST_QUIET, ST_DRAIN: begin
+        if (fm.safe) begin
+          if (none_halted) state_next = ST_SAFE;
+        end else if (rollback_req) begin
+          if (none_halted) begin
+            state_next  = ST_HALT;
+            resync_next = 1'b0;
+          end
+        end else if (state_q == ST_QUIET) begin
+          if (reads_retired) state_next = ST_DRAIN;
+        end else if (drained && none_halted) begin
+          state_next = ST_HALT;
+        end
+      end
+      ST_HALT: begin
+        if (fm.safe) state_next = ST_SAFE;
+        else if (both_halted && !timed_out_q) state_next = ST_FLUSH;
+      end
+      ST_FLUSH: begin
+        state_next = fm.safe ? ST_SAFE : ST_LOAD;
+      end
+      ST_LOAD: begin
+        if (fm.safe) state_next = ST_SAFE;
+        else if (load_q == LOAD_CNT_W'(LOAD_CYCLES - 1)) state_next = ST_RESUME;
+      end
+      ST_RESUME: begin
+        if (fm.safe) state_next = ST_SAFE;
+        else state_next = resync_q ? ST_IDLE : ST_REPLAY;
+      end
+      ST_REPLAY: begin
+        // A new fault in the replay starts a new rollback, the flush rewinds every log
+        if (fm.safe) begin
+          if (none_halted) state_next = ST_SAFE;
+        end else if (rollback_req) begin
+          if (none_halted) begin
+            state_next  = ST_HALT;
+            resync_next = 1'b0;
+          end
+        end else if (replay_early || replay_done) begin
+          state_next = ST_END;
+        end
+      end
+      ST_END: begin
+        if (fm.safe) state_next = none_halted ? ST_SAFE : ST_IDLE;
+        else if (rollback_req && none_halted) state_next = ST_HALT;
+        else state_next = ST_IDLE;
+        resync_next = 1'b0;
+      end
+      default: state_next = ST_SAFE;
+    endcase
+  end
+
+  logic halting_next;
+  logic closing_next;
+
+  assign halting_next = state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME, ST_SAFE};
+  assign closing_next = halting_next || state_next == ST_DRAIN || fence.shim_full || fence.sb_full;
+
+  // STATE LOAD INDICES
+  logic [1:0]               load_valid;
+  logic [1:0][SL_IDX_W-1:0] load_idx;
+
+  always_comb begin
+    load_valid = '0;
+    load_idx   = '0;
+    if (state_q == ST_LOAD) begin
+      load_valid[0] = 1'b1;
+      load_idx[0]   = SL_IDX_W'(2 * load_q + 1);
+      if (load_q != LOAD_CNT_W'(LOAD_CYCLES - 1)) begin
+        load_valid[1] = 1'b1;
+        load_idx[1]   = SL_IDX_W'(2 * load_q + 2);
+      end
+    end
+  end
+
+  assign shadow.idx = load_idx;
+
+  // REGISTERS
+  logic                                    halt_req_q;
+  logic                                    fence_en_q;
+  logic       [   SEQ_W-1:0]               fence_seq_q;
+  logic       [         1:0]               sl_valid_q;
+  logic       [         1:0][SL_IDX_W-1:0] sl_idx_q;
+  logic       [         1:0][    XLEN-1:0] sl_data_q;
+  logic                                    busy_q;
+  logic                                    discard_q;
+  logic                                    drain_q;
+  logic                                    flush_q;
+  logic                                    seq_load_q;
+  logic       [   SEQ_W-1:0]               seq_value_q;
+  logic                                    replay_q;
+  logic                                    replay_end_q;
+  logic                                    safe_q;
+  logic                                    resync_ack_q;
+  logic                                    rb_active_q;
+  logic                                    rs_active_q;
+  logic                                    rb_done_q;
+  logic       [RB_CNT_W-1:0]               rb_cycles_q;
+  logic                                    fault_valid_q;
+  fault_src_e                              fault_src_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q        <= ST_IDLE;
+      resync_q       <= 1'b0;
+      pending_q      <= 1'b0;
+      load_q         <= '0;
+      halt_cnt_q     <= '0;
+      timed_out_q    <= 1'b0;
+      safe_flushed_q <= 1'b0;
+      end_seq_q      <= '0;
+      rb_count_q     <= '0;
+      loads_q        <= '0;
+      halt_req_q     <= 1'b0;
+      fence_en_q     <= 1'b0;
+      fence_seq_q    <= '1;
+      sl_valid_q     <= '0;
+      sl_idx_q       <= '0;
+      sl_data_q      <= '0;
+      busy_q         <= 1'b0;
+      discard_q      <= 1'b0;
+      drain_q        <= 1'b0;
+      flush_q        <= 1'b0;
+      seq_load_q     <= 1'b0;
+      seq_value_q    <= '0;
+      replay_q       <= 1'b0;
+      replay_end_q   <= 1'b0;
+      safe_q         <= 1'b0;
+      resync_ack_q   <= 1'b0;
+      rb_active_q    <= 1'b0;
+      rs_active_q    <= 1'b0;
+      rb_done_q      <= 1'b0;
+      rb_cycles_q    <= '0;
+      fault_valid_q  <= 1'b0;
+      fault_src_q    <= FSRC_HALTTO;
+    end else begin
+      state_q  <= state_next;
+      resync_q <= resync_next;
+
+      // A rollback that must wait for the cores to drop halted is kept until it starts
+      if ((state_next == ST_HALT && !resync_next) || state_next == ST_SAFE) pending_q <= 1'b0;
+      else if (fm.rollback && !busy_q && !fm.safe) pending_q <= 1'b1;
+
+      if (state_q != ST_LOAD) load_q <= '0;
+      else load_q <= load_q + 1'b1;
+
+      // Halt timeout, counted from the rise of halt_req
+      if (!halt_req_q || both_halted) halt_cnt_q <= '0;
+      else if (halt_cnt_q != '1) halt_cnt_q <= halt_cnt_q + 1'b1;
+      if (timeout_now) timed_out_q <= 1'b1;
+      else if (state_next == ST_IDLE) timed_out_q <= 1'b0;
+
+      if (safe_flush) safe_flushed_q <= 1'b1;
+
+      if (flush_q) loads_q <= 8'(loads_now);
+      else loads_q <= loads_q + 8'(loads_now);
+
+      if (state_q == ST_HALT && state_next == ST_FLUSH) end_seq_q <= lead_rec.last_seq;
+
+      // The rollback time counts from the fault, one cycle before the decision
+      if (fm.rollback && !busy_q && !pending_q && state_q != ST_SAFE) begin
+        rb_count_q <= RB_CNT_W'(2);
+      end else if (rb_count_q != '1) begin
+        rb_count_q <= rb_count_q + 1'b1;
+      end
+
+      // Lead fence and halt
+      halt_req_q <= halting_next;
+      fence_en_q <= closing_next || fence.evt_hold;
+      if (closing_next) fence_seq_q <= lead_rec.peek_last_seq;
+      else fence_seq_q <= fence.evt_seq;
+
+      // State load, same values to both cores
+      sl_valid_q <= load_valid;
+      sl_idx_q   <= load_idx;
+      for (int s = 0; s < 2; s++) begin
+        sl_data_q[s] <= load_valid[s] ? shadow.data[s] : '0;
+      end
+
+      // Commands to the units
+      busy_q <= state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME};
+      discard_q    <= (!resync_next && state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME}) ||
+                      state_next == ST_SAFE;
+      drain_q <= state_next inside {ST_QUIET, ST_DRAIN};
+      flush_q <= state_next == ST_FLUSH && state_q != ST_FLUSH || safe_flush;
+      seq_load_q <= state_q == ST_FLUSH && state_next == ST_LOAD;
+      if (state_q == ST_FLUSH) seq_value_q <= shadow.next_seq;
+      replay_q <= state_next inside {ST_REPLAY, ST_END};
+      replay_end_q <= state_next == ST_END;
+      safe_q <= state_next == ST_SAFE;
+
+      // Status
+      resync_ack_q <= state_next == ST_RESUME && resync_q;
+      rb_active_q <= !resync_next && state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME};
+      rs_active_q  <= resync_next && state_next inside {ST_QUIET, ST_DRAIN, ST_HALT, ST_FLUSH,
+                                                         ST_LOAD, ST_RESUME};
+      rb_done_q <= state_q == ST_RESUME && state_next == ST_REPLAY;
+      if (state_q == ST_RESUME && state_next == ST_REPLAY) rb_cycles_q <= rb_count_q + 1'b1;
+
+      // Faults
+      fault_valid_q <= timeout_now || (state_q == ST_REPLAY && state_next == ST_END &&
+                                       replay_early);
+      fault_src_q <= timeout_now ? FSRC_HALTTO : FSRC_REPLAY;
+    end
+  end
+
+  // OUTPUTS
+  assign lead_halt_req   = halt_req_q;
+  assign trail_halt_req  = halt_req_q;
+  // Closed in reset and open in the first cycle after it
+  assign lead_fence_en   = fence_en_q || !rst_n;
+  assign lead_fence_seq  = fence_seq_q;
+  assign lead_sl_valid   = sl_valid_q;
+  assign lead_sl_idx     = sl_idx_q;
+  assign lead_sl_data    = sl_data_q;
+  assign trail_sl_valid  = sl_valid_q;
+  assign trail_sl_idx    = sl_idx_q;
+  assign trail_sl_data   = sl_data_q;
+
+  assign rcv.busy        = busy_q;
+  assign rcv.discard     = discard_q;
+  assign rcv.drain       = drain_q;
+  assign rcv.flush       = flush_q;
+  assign rcv.seq_load    = seq_load_q;
+  assign rcv.seq_value   = seq_value_q;
+  assign rcv.replay      = replay_q;
+  assign rcv.replay_end  = replay_end_q;
+  assign rcv.safe        = safe_q;
+
+  assign ctl.resync_ack  = resync_ack_q;
+  assign ctl.rb_active   = rb_active_q;
+  assign ctl.rs_active   = rs_active_q;
+  assign ctl.rb_done     = rb_done_q;
+  assign ctl.rb_cycles   = rb_cycles_q;
+  assign ctl.fence_stall = fence_en_q && !halt_req_q && fence_seq_q == lead_rec.last_seq;
+  assign ctl.replay      = replay_q;
+
+  // Replay and halt-timeout faults carry no record, the fault table gives zero fields
+  assign fault.valid     = fault_valid_q;
+  assign fault.info      = '{src: fault_src_q, seq: '0, slot: 1'b0, diff: '0, pc: '0};
+
+endmodule
