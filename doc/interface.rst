@@ -946,6 +946,12 @@ entry during a replay needs no new one. Responses return in request order with R
 to ARID. RDATA carries the addressed 32-bit word in the lane selected by address bit 2 and
 zero in the other lane.
 
+A read that was sent before a rollback and answered locally during its halt is an orphan until
+the interconnect answers it. A lead read is also accepted only while the open reads and the
+orphans number fewer than 16 together. One rollback leaves at most 8 orphans, so this limit
+stalls the lead only when a second rollback follows before the interconnect has answered the
+orphans of the first. The stall then lasts until enough of them have been answered.
+
 A read is side-effecting when its address matches an enabled region at the cycle it is
 accepted. Region i matches when REGIONi_CTRL.EN is set and (addr & MASK) equals (BASE &
 MASK).

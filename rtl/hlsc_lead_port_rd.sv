@@ -16,7 +16,8 @@ module hlsc_lead_port_rd
 
   localparam int unsigned SLOT_W = $clog2(RD_OUTST);
   // Reads sent before a rollback can still be on the way after it, so the list of reads
-  // owed a response is twice the open-read limit.
+  // owed a response is twice the open-read limit. Acceptance keeps the open reads and these
+  // orphans within it.
   localparam int unsigned SENT_DEPTH = 2 * RD_OUTST;
   localparam int unsigned SENT_W = $clog2(SENT_DEPTH);
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -30,7 +31,7 @@ module hlsc_lead_port_rd
     READ_SEND   = 2'd0,  // sent to the interconnect
     READ_ERROR  = 2'd1,  // illegal form, answered SLVERR here
     READ_REPLAY = 2'd2,  // answered from a retained entry
-    READ_DROP   = 2'd3   // accepted during a halt, answered OKAY with data 0
+    READ_DROP   = 2'd3   // accepted during a halt, answered OKAY with data 0 and never sent
   } read_kind_e;
 
   typedef struct packed {
@@ -84,7 +85,7 @@ module hlsc_lead_port_rd
   sent_t [SENT_DEPTH-1:0] sent_mem;
   sent_ptr_t sent_wr_q;
   sent_ptr_t sent_rd_q;
-  logic sent_room;
+  sent_ptr_t orphan_q;  // entries whose read was answered locally
   sent_t sent_in;
   sent_t sent_head;
 
@@ -102,6 +103,7 @@ module hlsc_lead_port_rd
 
   // ACCEPTANCE
   logic lockstep;
+  logic halted;
   logic ar_legal;
   logic ar_region;
   logic ar_se;
@@ -109,6 +111,9 @@ module hlsc_lead_port_rd
   logic rp_match;
   logic new_se;
   logic slots_free;
+  slot_ptr_t open_n;
+  logic [SENT_W+1:0] flight_n;
+  logic flight_free;
   logic room_ok;
   logic ar_fire;
   logic rp_hit_resp;
@@ -116,10 +121,18 @@ module hlsc_lead_port_rd
   slot_t tail_slot;
 
   assign lockstep = (cfg.cfg.mode != MODE_SPLIT);
+  assign halted = rcv.discard || rcv.busy;
   assign tail_slot = tail_q[SLOT_W-1:0];
   // A read stays open until its last beat is taken, so the answer waiting in the response
   // register counts as well.
-  assign slots_free = ((tail_q - head_q) + (SLOT_W + 1)'(r_valid_q)) < (SLOT_W + 1)'(RD_OUTST);
+  assign open_n = (tail_q - head_q) + (SLOT_W + 1)'(r_valid_q);
+  assign slots_free = open_n < (SLOT_W + 1)'(RD_OUTST);
+
+  // An orphan still holds its entry of the sent list, and so does a read presented during a
+  // rollback halt that the interconnect has not taken yet.
+  assign flight_n = (SENT_W + 2)'(open_n) + (SENT_W + 2)'(orphan_q) +
+      (SENT_W + 2)'(pres_q && pres_orphan_q);
+  assign flight_free = flight_n < (SENT_W + 2)'(SENT_DEPTH);
   assign ar_legal = (axi.arlen == '0) && (axi.arsize <= 3'd2) && aligned(
       axi.arsize, axi.araddr[1:0]
   );
@@ -131,27 +144,31 @@ module hlsc_lead_port_rd
   );
 
   assign ar_se = ar_region && ar_legal;
-  assign use_rp = lockstep && rcv.replay && lq.rp_valid && ar_se && !rcv.discard;
+  assign use_rp = lockstep && rcv.replay && lq.rp_valid && ar_se && !halted;
   assign rp_match = (axi.araddr == lq.rp_addr) && (axi.arsize == lq.rp_size) &&
       (axi.arlen == lq.rp_len);
   assign new_se = lockstep && ar_se && !use_rp;
 
-  // A side-effecting read that differs from its retained entry is held for one cycle while
-  // the replay ends. It is then taken as a new read.
-  assign room_ok = rcv.discard ||
-      ((!lockstep || lq.room) && (!use_rp || rp_match) && (!new_se || lq.se_room));
-  assign axi.arready = rst_n && slots_free && room_ok;
+  // A side-effecting read that differs from its retained entry is reported as a miss while it
+  // is presented, before any room is checked, and is held for one cycle while the replay ends.
+  // It is then taken as a new read.
+  assign room_ok = halted || (flight_free && (!lockstep || lq.room) && (!use_rp || rp_match) &&
+                              (!new_se || lq.se_room));
+
+  // No read is accepted during a resync drain. Reads presented during a halt are answered
+  // locally.
+  assign axi.arready = rst_n && !rcv.drain && slots_free && room_ok;
   assign ar_fire = axi.arvalid && axi.arready;
 
   always_comb begin
-    if (rcv.discard) ar_kind = READ_DROP;
+    if (halted) ar_kind = READ_DROP;
     else if (!ar_legal) ar_kind = READ_ERROR;
     else if (use_rp) ar_kind = READ_REPLAY;
     else ar_kind = READ_SEND;
   end
 
-  assign lq.alloc = ar_fire && lockstep && !rcv.discard;
-  assign lq.alloc_se = ar_fire && new_se && !rcv.discard;
+  assign lq.alloc = ar_fire && lockstep && !halted;
+  assign lq.alloc_se = ar_fire && new_se && !halted;
   assign lq.alloc_addr = axi.araddr;
   assign lq.alloc_size = axi.arsize;
   assign lq.alloc_len = axi.arlen;
@@ -207,7 +224,7 @@ module hlsc_lead_port_rd
   // store buffer reports a capture in its busy flag one cycle later, so such a read waits
   // until no write address is left here.
   assign order_ok = cand_se ? (wr_idle && !merge.se_busy) : wr_clear;
-  assign present = cand_valid && !rcv.discard && order_ok && sent_room;
+  assign present = cand_valid && !rcv.discard && order_ok;
   assign rd.ar_valid = rst_n && (pres_q || present);
   assign rd.ar_addr = pres_q ? pres_addr_q : cand_addr;
   assign rd.ar_size = pres_q ? pres_size_q : cand_size;
@@ -269,7 +286,6 @@ module hlsc_lead_port_rd
   logic [XLEN-1:0] rsp_value;  // zero on an error response
 
   assign sent_head = sent_mem[sent_rd_q[SENT_W-1:0]];
-  assign sent_room = (sent_wr_q - sent_rd_q) != (SENT_W + 1)'(SENT_DEPTH);
   assign rd.r_ready = rst_n;
   assign rsp = rd.r_valid && rd.r_ready;
   assign rsp_word = sent_head.lane ? rd.r_data[63:32] : rd.r_data[31:0];
@@ -284,9 +300,16 @@ module hlsc_lead_port_rd
     if (!rst_n) begin
       sent_wr_q <= '0;
       sent_rd_q <= '0;
+      orphan_q  <= '0;
     end else begin
       if (grant) sent_wr_q <= sent_wr_q + 1'b1;
       if (rsp) sent_rd_q <= sent_rd_q + 1'b1;
+      if (rcv.discard) begin
+        orphan_q <= sent_wr_q - sent_rd_q + sent_ptr_t'(grant) - sent_ptr_t'(rsp);
+      end else begin
+        orphan_q <= orphan_q + sent_ptr_t'(grant && sent_in.orphan) -
+            sent_ptr_t'(rsp && sent_head.orphan);
+      end
     end
   end
 

@@ -19,9 +19,11 @@ module hlsc_load_repl
 
   logic split_mode;
   logic lockstep;
+  logic halted;
 
   assign split_mode = (cfg.cfg.mode == MODE_SPLIT);
   assign lockstep   = !split_mode;
+  assign halted     = rcv.discard || rcv.busy;
 
   // TRAILING READ ROUTE
   // In split mode a legal read goes to the interconnect. An illegal one, or any read during a
@@ -51,7 +53,7 @@ module hlsc_load_repl
     if (axi.arlen != '0) ar_legal = 1'b0;
   end
 
-  assign split_local = !ar_legal || rcv.discard;
+  assign split_local = !ar_legal || halted;
   assign pass_ar = split_mode && !split_local && !q_busy && (pass_cnt_q != PASS_W'(PASS_MAX));
   assign local_ar = lockstep || (split_local && (pass_cnt_q == '0));
   assign q_ar_valid = axi.arvalid && local_ar;
@@ -97,6 +99,7 @@ module hlsc_load_repl
       .rst_n    (rst_n),
       .lockstep (lockstep),
       .discard  (rcv.discard),
+      .halted   (halted),
       .flush    (rcv.flush),
       .lq       (lq),
       .verify   (verify),

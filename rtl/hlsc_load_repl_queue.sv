@@ -6,6 +6,7 @@ module hlsc_load_repl_queue
     input  logic                               rst_n,
     input  logic                               lockstep,
     input  logic                               discard,
+    input  logic                               halted,     // a read presented now is answered here
     input  logic                               flush,
            hlsc_lq_if.repl                     lq,
            hlsc_verify_if.snk                  verify,
@@ -98,8 +99,8 @@ module hlsc_load_repl_queue
     tq_in.addr      = ar_addr;
     tq_in.size      = ar_size;
     tq_in.len       = ar_len;
-    tq_in.local_ans = !lockstep || discard;
-    tq_in.error     = !lockstep && !discard;
+    tq_in.local_ans = !lockstep || halted;
+    tq_in.error     = !lockstep && !halted;
   end
 
   assign ar_ready = rst_n && (open_q != (OPEN_W + 1)'(OPEN_MAX));

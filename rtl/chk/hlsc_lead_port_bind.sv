@@ -4,6 +4,8 @@ bind hlsc_lead_port hlsc_lead_port_chk u_lead_port_chk (
     .rst_n          (rst_n),
     .mode           (cfg.cfg.mode),
     .discard        (rcv.discard),
+    .busy           (rcv.busy),
+    .drain          (rcv.drain),
     .flush          (rcv.flush),
     .arvalid        (axi.arvalid),
     .arready        (axi.arready),

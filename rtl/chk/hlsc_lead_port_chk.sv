@@ -6,6 +6,8 @@ module hlsc_lead_port_chk
     input logic                            rst_n,
     input mode_e                           mode,
     input logic                            discard,
+    input logic                            busy,
+    input logic                            drain,
     input logic                            flush,
     // lead AXI
     input logic                            arvalid,
@@ -155,6 +157,14 @@ module hlsc_lead_port_chk
   a_rd_halt :
   assert property (@(posedge clk) disable iff (!rst_n) discard && rd_ar_valid |-> pres_q);
 
+  // Acceptance leaves an entry of the sent list for every read it may still send.
+  a_sent_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_ar_valid |-> (sent_wr_q - sent_rd_q) != (SENT_W + 1)'(2 * RD_OUTST));
+
+  a_drain_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> !arready);
+
   a_snap_latency :
   assert property (@(posedge clk) disable iff (!rst_n) merge_rsp_valid == $past(
       merge_req, MERGE_LAT
@@ -198,7 +208,7 @@ module hlsc_lead_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) lq_alloc |-> lq_room);
 
   a_alloc_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) lq_alloc |-> lockstep && !discard);
+  assert property (@(posedge clk) disable iff (!rst_n) lq_alloc |-> lockstep && !discard && !busy);
 
   a_alloc_se :
   assert property (@(posedge clk) disable iff (!rst_n) lq_alloc_se |-> lq_alloc && lq_se_room);

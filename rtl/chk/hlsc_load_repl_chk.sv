@@ -192,6 +192,12 @@ module hlsc_load_repl_chk
   logic [LQ_DEPTH-1:0] written;
   lq_ptr_t kept_n;
 
+  // Position of an entry behind a pointer, modulo the queue size
+  function automatic logic [LQ_PTR_W-1:0] lq_offset(input logic [LQ_PTR_W-1:0] entry,
+                                                    input logic [LQ_PTR_W-1:0] base);
+    return entry - base;
+  endfunction
+
   assign kept_n = fill_q - ver_d;
 
   always_ff @(posedge clk) begin
@@ -199,7 +205,7 @@ module hlsc_load_repl_chk
       written <= '0;
     end else begin
       for (int i = 0; i < LQ_DEPTH; i++) begin
-        if (lq_ptr_t'(LQ_PTR_W'(i) - ver_d[LQ_PTR_W-1:0]) >= kept_n) written[i] <= 1'b0;
+        if (lq_ptr_t'(lq_offset(LQ_PTR_W'(i), ver_d[LQ_PTR_W-1:0])) >= kept_n) written[i] <= 1'b0;
       end
       if (lq_fill) written[fill_q[LQ_PTR_W-1:0]] <= 1'b1;
     end
@@ -315,12 +321,13 @@ module hlsc_load_repl_chk
   assert property (@(posedge clk) disable iff (!rst_n) (keep_q & ~live_q) == '0);
 
   // Kept entries are the newest, from the replay pointer to the tail.
+  logic [SE_DEPTH-1:0][SE_PTR_W-1:0] rp_offset;  // entry position behind the replay pointer
   logic [SE_DEPTH-1:0] keep_range;
 
   always_comb begin
     for (int i = 0; i < SE_DEPTH; i++) begin
-      keep_range[i] = se_ptr_t'(SE_PTR_W'(i) - se_rp_q[SE_PTR_W-1:0]) <
-          se_ptr_t'(se_tail_q - se_rp_q);
+      rp_offset[i]  = SE_PTR_W'(i) - se_rp_q[SE_PTR_W-1:0];
+      keep_range[i] = se_ptr_t'(rp_offset[i]) < (se_tail_q - se_rp_q);
     end
   end
 
@@ -328,15 +335,17 @@ module hlsc_load_repl_chk
   assert property (@(posedge clk) disable iff (!rst_n) keep_q != '0 |-> keep_q == keep_range);
 
   // Reads are presented in order, so no unsent entry is older than a sent one.
+  logic [SE_DEPTH-1:0][SE_PTR_W-1:0] head_offset;  // entry position behind the head
   logic [SE_DEPTH-1:0] older_unsent;
 
   always_comb begin
     for (int i = 0; i < SE_DEPTH; i++) begin
+      head_offset[i] = SE_PTR_W'(i) - se_head_q[SE_PTR_W-1:0];
+    end
+    for (int i = 0; i < SE_DEPTH; i++) begin
       older_unsent[i] = 1'b0;
       for (int j = 0; j < SE_DEPTH; j++) begin
-        if (live_q[j] && !sent_q[j] &&
-            (SE_PTR_W'(j - int'(se_head_q[SE_PTR_W-1:0])) <
-             SE_PTR_W'(i - int'(se_head_q[SE_PTR_W-1:0])))) begin
+        if (live_q[j] && !sent_q[j] && (head_offset[j] < head_offset[i])) begin
           older_unsent[i] = 1'b1;
         end
       end

@@ -1,4 +1,4 @@
-// Smoke test of the lead port and load replication with simple models around them.
+// Directed test of the lead port, load replication and interconnect port with simple models.
 module tb_lead_path;
   import hlsc_pkg::*;
 
@@ -8,7 +8,9 @@ module tb_lead_path;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int unsigned MEM_LAT = 6;
-  localparam int unsigned TIMEOUT = 20000;
+  localparam logic [23:0] ORPHAN_PAGE = 24'h0000_90;  // reads made orphans by two rollbacks
+  localparam int unsigned LAT_CASES[4] = '{1, 2, 3, 7};
+  localparam int unsigned TIMEOUT = 40000;
 
   logic clk;
   logic rst_n;
@@ -28,6 +30,8 @@ module tb_lead_path;
   hlsc_sbw_if sbw ();
   hlsc_merge_if merge ();
   hlsc_rd_if rd ();
+  hlsc_wr_if wr ();
+  hlsc_axi_if #(.ID_W(AXI_MID_W)) mem_axi ();
   hlsc_lq_if lq ();
   hlsc_ctl_if ctl ();
   hlsc_verify_if verify ();
@@ -59,6 +63,23 @@ module tb_lead_path;
       .trail_rec(trail_rec),
       .fault    (fault)
   );
+
+  hlsc_axi_mux u_axi_mux (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .rd   (rd),
+      .wr   (wr),
+      .split(split_axi),
+      .mem  (mem_axi)
+  );
+
+  // No store is released in this test.
+  assign wr.req_valid = 1'b0;
+  assign wr.req_addr  = '0;
+  assign wr.req_size  = '0;
+  assign wr.req_data  = '0;
+  assign wr.req_strb  = '0;
 
   // RESULTS
   int n_pass;
@@ -132,95 +153,116 @@ module tb_lead_path;
   assign merge.rsp_mask  = snap_mask[2];
   assign merge.rsp_data  = snap_data[2];
 
-  // INTERCONNECT READ MODEL
+  // INTERCONNECT MODEL
+  // One in-order queue serves every ID. A read answered k cycles after its AR handshake shows
+  // its R beat in cycle AR + k.
   typedef struct {
-    logic [31:0] addr;
-    int unsigned due;
+    logic [AXI_MID_W-1:0] id;
+    logic [31:0]          addr;
+    int unsigned          ar_at;
+    int unsigned          due;    // last cycle before the R beat
   } mem_req_t;
 
   mem_req_t mem_q[$];
+  mem_req_t mem_cur;
   int unsigned dev_lat;
+  int unsigned mem_lat;  // fixed latency of memory reads, 0 for a random one
+  bit mem_ar_open;  // ARREADY held high
+  int unsigned split_reads;
+  int unsigned split_writes;
+  logic [AXI_MID_W-1:0] mem_bid_q[$];
+  int unsigned mem_wlast;
+  int unsigned lead_ic_lat[$];  // interconnect latency of each timed lead read
+  bit lat_check;
+  int unsigned send_due[$];  // latest cycle on the master of each read under the send check
+  bit send_check;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd.ar_ready <= 1'b0;
-      rd.r_valid  <= 1'b0;
+      mem_axi.arready <= 1'b0;
+      mem_axi.awready <= 1'b0;
+      mem_axi.wready  <= 1'b0;
+      mem_axi.rvalid  <= 1'b0;
+      mem_axi.bvalid  <= 1'b0;
       mem_q.delete();
     end else begin
-      if (rd.ar_valid && rd.ar_ready) begin
+      if (mem_axi.rvalid && mem_axi.rready && !mem_cur.id[AXI_ID_W] && lat_check) begin
+        lead_ic_lat.push_back(cycle - mem_cur.ar_at);
+      end
+      if (mem_axi.arvalid && mem_axi.arready) begin
         mem_req_t m;
-        m.addr = rd.ar_addr;
-        m.due  = cycle + (is_dev(rd.ar_addr) ? dev_lat : MEM_LAT + $urandom_range(0, 4));
+        int unsigned k;
+        m.id    = mem_axi.arid;
+        m.addr  = mem_axi.araddr;
+        m.ar_at = cycle;
+        if (is_dev(m.addr)) k = dev_lat;
+        else if (mem_lat != 0) k = mem_lat;
+        else k = MEM_LAT + $urandom_range(0, 4);
+        m.due = cycle + k - 1;
         mem_q.push_back(m);
-        if (is_dev(rd.ar_addr)) begin
-          check(se_hold == 0, $sformatf(
-                "device read %h sent before a device store was answered", rd.ar_addr));
-          if (dev_reads.exists(rd.ar_addr)) dev_reads[rd.ar_addr]++;
-          else dev_reads[rd.ar_addr] = 1;
+        if (m.id[AXI_ID_W]) split_reads++;
+        else if (send_check) begin
+          if (send_due.size() == 0) check(0, $sformatf("lead read %h sent unexpectedly", m.addr));
+          else begin
+            check(cycle <= send_due[0], $sformatf(
+                  "lead read %h sent in cycle %0d, due by %0d", m.addr, cycle, send_due[0]));
+            void'(send_due.pop_front());
+          end
         end
       end
-      rd.ar_ready <= ($urandom_range(0, 3) != 0);
-      if (rd.r_valid && !rd.r_ready) begin
+      mem_axi.arready <= mem_ar_open || ($urandom_range(0, 3) != 0);
+      if (mem_axi.rvalid && !mem_axi.rready) begin
         // hold
       end else if (mem_q.size() != 0 && mem_q[0].due <= cycle) begin
-        logic [31:0] a;
-        a = mem_q[0].addr;
-        rd.r_valid <= 1'b1;
-        rd.r_data  <= {pattern(a | 32'h4), pattern(a & ~32'h4)};
-        rd.r_resp  <= (a[31:2] == ERR_ADDR[31:2]) ? SLVERR : OKAY;
-        void'(mem_q.pop_front());
+        mem_cur = mem_q.pop_front();
+        mem_axi.rvalid <= 1'b1;
+        mem_axi.rid    <= mem_cur.id;
+        mem_axi.rdata  <= {pattern(mem_cur.addr | 32'h4), pattern(mem_cur.addr & ~32'h4)};
+        mem_axi.rresp  <= (mem_cur.addr[31:2] == ERR_ADDR[31:2]) ? SLVERR : OKAY;
+        mem_axi.rlast  <= 1'b1;
       end else begin
-        rd.r_valid <= 1'b0;
+        mem_axi.rvalid <= 1'b0;
       end
+
+      // Only trailing writes of split mode reach the interconnect here.
+      mem_axi.awready <= 1'b1;
+      mem_axi.wready  <= 1'b1;
+      if (mem_axi.awvalid && mem_axi.awready) begin
+        check(mem_axi.awid[AXI_ID_W], "lead write on the interconnect");
+        split_writes++;
+        mem_bid_q.push_back(mem_axi.awid);
+      end
+      if (mem_axi.wvalid && mem_axi.wready && mem_axi.wlast) mem_wlast++;
+      if (mem_axi.bvalid && !mem_axi.bready) begin
+        // hold
+      end else if (mem_bid_q.size() != 0 && mem_wlast != 0) begin
+        mem_axi.bvalid <= 1'b1;
+        mem_axi.bid    <= mem_bid_q.pop_front();
+        mem_axi.bresp  <= OKAY;
+        mem_wlast--;
+      end else mem_axi.bvalid <= 1'b0;
     end
   end
 
-  // SPLIT-MODE SLAVE
-  int unsigned split_reads;
-  int unsigned split_writes;
-  logic [3:0] split_rid_q[$];
-  logic [31:0] split_raddr_q[$];
-  logic [3:0] split_bid_q[$];
-  int unsigned split_w_pending;
+  // READS TAKEN BY THE INTERCONNECT PORT
+  int unsigned rd_reads[logic [31:0]];
+  logic [31:0] rd_flight[$];  // taken and not yet answered, in order
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      split_axi.arready <= 1'b0;
-      split_axi.awready <= 1'b0;
-      split_axi.wready  <= 1'b0;
-      split_axi.rvalid  <= 1'b0;
-      split_axi.bvalid  <= 1'b0;
-    end else begin
-      split_axi.arready <= 1'b1;
-      split_axi.awready <= 1'b1;
-      split_axi.wready  <= 1'b1;
-      if (split_axi.arvalid && split_axi.arready) begin
-        split_reads++;
-        split_rid_q.push_back(split_axi.arid);
-        split_raddr_q.push_back(split_axi.araddr);
+    if (rst_n && rd.ar_valid && rd.ar_ready) begin
+      if (is_dev(rd.ar_addr)) begin
+        check(se_hold == 0, $sformatf(
+              "device read %h sent before a device store was answered", rd.ar_addr));
+        if (dev_reads.exists(rd.ar_addr)) dev_reads[rd.ar_addr]++;
+        else dev_reads[rd.ar_addr] = 1;
       end
-      if (split_axi.awvalid && split_axi.awready) begin
-        split_writes++;
-        split_bid_q.push_back(split_axi.awid);
-      end
-      if (split_axi.wvalid && split_axi.wready) split_w_pending++;
-      if (split_axi.rvalid && !split_axi.rready) begin
-      end else if (split_rid_q.size() != 0) begin
-        logic [31:0] a;
-        a = split_raddr_q.pop_front();
-        split_axi.rvalid <= 1'b1;
-        split_axi.rid    <= split_rid_q.pop_front();
-        split_axi.rdata  <= {pattern(a | 32'h4), pattern(a & ~32'h4)};
-        split_axi.rresp  <= OKAY;
-        split_axi.rlast  <= 1'b1;
-      end else split_axi.rvalid <= 1'b0;
-      if (split_axi.bvalid && !split_axi.bready) begin
-      end else if (split_bid_q.size() != 0 && split_w_pending != 0) begin
-        split_axi.bvalid <= 1'b1;
-        split_axi.bid    <= split_bid_q.pop_front();
-        split_axi.bresp  <= OKAY;
-        split_w_pending--;
-      end else split_axi.bvalid <= 1'b0;
+      if (rd_reads.exists(rd.ar_addr)) rd_reads[rd.ar_addr]++;
+      else rd_reads[rd.ar_addr] = 1;
+      rd_flight.push_back(rd.ar_addr);
+    end
+    if (rst_n && rd.r_valid && rd.r_ready) begin
+      if (rd_flight.size() == 0) check(0, "lead response without a read");
+      else void'(rd_flight.pop_front());
     end
   end
 
@@ -234,6 +276,8 @@ module tb_lead_path;
     logic [1:0]  resp;
     bit          zero;   // answered locally during a halt
     bit          fills;
+    int unsigned ar_at;
+    bit          timed;  // its latency is checked
   } lead_exp_t;
 
   typedef struct {
@@ -250,6 +294,17 @@ module tb_lead_path;
   int unsigned lead_beat;
   int unsigned lead_answers;
   bit lead_rready_random;
+
+  // Open reads and orphans owed by the interconnect, as they stand during the cycle
+  int unsigned open_now;
+  int unsigned orphans_now;
+  bit orphan_check;
+
+  always @(negedge clk) begin
+    open_now = lead_exp.size();
+    orphans_now = 0;
+    foreach (rd_flight[i]) if (rd_flight[i][31:8] == ORPHAN_PAGE) orphans_now++;
+  end
 
   function automatic bit read_legal(input logic [31:0] addr, input logic [2:0] size,
                                     input logic [7:0] len);
@@ -302,8 +357,15 @@ module tb_lead_path;
       e.addr  = r.addr;
       e.size  = r.size;
       e.len   = r.len;
-      e.zero  = rcv.discard;
-      e.fills = (cfg.cfg.mode != MODE_SPLIT) && !rcv.discard;
+      e.zero  = rcv.discard || rcv.busy;
+      e.fills = (cfg.cfg.mode != MODE_SPLIT) && !e.zero;
+      e.ar_at = cycle;
+      e.timed = lat_check;
+      if (orphan_check) begin
+        check(open_now + orphans_now < 16, $sformatf(
+              "read %h accepted with %0d open, %0d orphans", r.addr, open_now, orphans_now));
+      end
+      if (send_check && !e.zero && !is_dev(r.addr)) send_due.push_back(cycle + 1);
       if (!read_legal(r.addr, r.size, r.len) || (r.addr[31:2] == ERR_ADDR[31:2])) begin
         e.word = '0;
         e.resp = SLVERR;
@@ -347,6 +409,17 @@ module tb_lead_path;
           check(lead_axi.rdata == (e.addr[2] ? {w, 32'h0} : {32'h0, w}), $sformatf(
                 "lead RDATA %h at %h, expected word %h", lead_axi.rdata, e.addr, w));
           check(lead_axi.rlast == (lead_beat == e.len), "lead RLAST");
+          if (lead_axi.rlast && e.timed) begin
+            if (lead_ic_lat.size() == 0) check(0, "timed read never reached the master");
+            else begin
+              int unsigned k;
+              int unsigned added;
+              k = lead_ic_lat.pop_front();
+              added = cycle - e.ar_at - k;
+              check(added == ((k == 1) ? 3 : 2), $sformatf(
+                    "read %h adds %0d cycles to an interconnect latency of %0d", e.addr, added, k));
+            end
+          end
           if (lead_axi.rlast) begin
             lead_beat = 0;
             lead_answers++;
@@ -354,6 +427,20 @@ module tb_lead_path;
           end else lead_beat++;
         end
       end
+    end
+  end
+
+  // Accepted reads since reset or the last flush
+  int unsigned reads_since_flush;
+
+  always @(posedge clk) begin
+    if (!rst_n) reads_since_flush = 0;
+    else begin
+      if (ctl.port_reads != 8'(reads_since_flush)) begin
+        check(0, $sformatf("port_reads %0d, expected %0d", ctl.port_reads, 8'(reads_since_flush)));
+      end
+      if (rcv.flush) reads_since_flush = 0;
+      if (lead_axi.arvalid && lead_axi.arready) reads_since_flush++;
     end
   end
 
@@ -585,8 +672,7 @@ module tb_lead_path;
       v = '0;
       for (int s = 0; s < 2; s++) begin
         verify.rec[s] <= '0;
-        if (!verify_stop && (s == 0 || v[0]) && free_q.size() != 0 &&
-            free_q[0].due <= cycle) begin
+        if (!verify_stop && (s == 0 || v[0]) && free_q.size() != 0 && free_q[0].due <= cycle) begin
           v[s] = 1'b1;
           verify.rec[s].kind <= free_q[0].laf ? KIND_TRAP : KIND_LOAD;
           verify.rec[s].laf  <= free_q[0].laf;
@@ -652,8 +738,8 @@ module tb_lead_path;
       if (trail_axi.bvalid && trail_axi.bready) begin
         trail_b++;
         check(trail_axi.bresp == OKAY, "trailing BRESP");
-        check(trail_bid_owed[trail_axi.bid] != 0, $sformatf("trailing BID %0h not owed",
-                                                            trail_axi.bid));
+        check(trail_bid_owed[trail_axi.bid] != 0, $sformatf(
+              "trailing BID %0h not owed", trail_axi.bid));
         if (trail_bid_owed[trail_axi.bid] != 0) trail_bid_owed[trail_axi.bid]--;
       end
     end
@@ -696,7 +782,69 @@ module tb_lead_path;
     check(trail_exp.size() == 0, "trailing reads answered");
   endtask
 
+  // Rollback halt. Reads still open are answered locally, and the flush drops every
+  // load-queue entry that the trailing core has not read, so the trailing core must have
+  // verified everything it read.
+  task automatic rollback();
+    rcv.replay  <= 1'b0;
+    rcv.discard <= 1'b1;
+    rcv.busy    <= 1'b1;
+    while (lq_model.size() > trail_next) void'(lq_model.pop_back());
+    foreach (lead_exp[i]) begin
+      lead_exp[i].zero  = 1'b1;
+      lead_exp[i].fills = 1'b0;
+    end
+    wait_lead_idle();
+    wait_cycles(3);
+    rcv.flush <= 1'b1;
+    @(posedge clk);
+    rcv.flush <= 1'b0;
+    wait_cycles(20);
+    rcv.discard <= 1'b0;
+    rcv.busy    <= 1'b0;
+    rcv.replay  <= 1'b1;
+  endtask
+
+  task automatic end_replay();
+    rcv.replay_end <= 1'b1;
+    @(posedge clk);
+    rcv.replay_end <= 1'b0;
+    rcv.replay     <= 1'b0;
+  endtask
+
+  // Sixteen device reads at addresses a corrupted base pointer gave them are answered and
+  // kept by a rollback, so the retained log is full when the replay starts.
+  task automatic fill_retained(input logic [31:0] base);
+    wait_trail_idle();
+    trail_run = 0;
+    for (int i = 0; i < SE_DEPTH; i++) lead_read(base + 32'(4 * i));
+    wait_lead_idle();
+    rollback();
+    check($countones(u_load_repl.u_log.keep_q) == SE_DEPTH, "retained log full of kept reads");
+  endtask
+
+  // Presents a read and checks that it is accepted within the limit.
+  task automatic lead_read_by(input logic [31:0] addr, input int unsigned limit, input string what);
+    int unsigned ticket;
+    int unsigned t;
+    ticket = lead_ar_queued;
+    fork
+      lead_read(addr);
+    join_none
+    t = 0;
+    while (lead_ar_taken <= ticket && t < limit) begin
+      @(posedge clk);
+      t++;
+    end
+    check(lead_ar_taken > ticket, what);
+  endtask
+
+  function automatic bit sent_once(input logic [31:0] addr);
+    return rd_reads.exists(addr) && rd_reads[addr] == 1;
+  endfunction
+
   int unsigned rp_misses;
+  int unsigned misses;
   int unsigned flush_at;
 
   always @(posedge clk) if (rst_n && rcv.rp_miss_read) rp_misses++;
@@ -907,8 +1055,8 @@ module tb_lead_path;
     lead_read(DEV_BASE + 32'hC4);
     wait_lead_idle();
     wait_trail_answered();
-    check(free_q.size() == 2, $sformatf("%0d loads wait for verification, expected 2",
-                                        free_q.size()));
+    check(free_q.size() == 2, $sformatf("%0d loads wait for verification, expected 2", free_q.size()
+          ));
     trail_run = 0;
     lead_read(DEV_BASE + 32'hC8);
     lead_read(DEV_BASE + 32'hCC);
@@ -954,6 +1102,132 @@ module tb_lead_path;
     check(dev_reads[DEV_BASE+32'hC8] == 1 && dev_reads[DEV_BASE+32'hCC] == 1,
           "replayed device reads answered from their entries, not sent again");
 
+    // RESYNC
+    // Reads open when the drain starts complete normally and no read is accepted until the
+    // halt. A read presented during the halt is answered here and never sent.
+    mem_lat = 30;
+    lead_read(32'h0000_A000);
+    lead_read(32'h0000_A004);
+    rcv.drain <= 1'b1;
+    fork
+      lead_read(32'h0000_A008);
+    join_none
+    wait_cycles(60);
+    check(lead_ar_q.size() == 1, "no read accepted during the drain");
+    check(lead_exp.size() == 0, "reads open at the drain answered");
+    wait_trail_idle();
+    check(rd_reads.exists(32'h0000_A004), "read open at the drain sent");
+    rcv.drain <= 1'b0;
+    rcv.busy  <= 1'b1;
+    wait fork;
+    wait_lead_idle();
+    check(!rd_reads.exists(32'h0000_A008), "read presented during the halt not sent");
+    wait_cycles(3);
+    rcv.flush <= 1'b1;
+    @(posedge clk);
+    rcv.flush <= 1'b0;
+    wait_cycles(20);
+    rcv.busy <= 1'b0;
+    mem_lat = 0;
+    lead_read(32'h0000_A008);
+    wait_lead_idle();
+    wait_trail_idle();
+    check(sent_once(32'h0000_A008), "read sent once after the resync");
+
+    // REPLAY MISS WITH A FULL RETAINED LOG
+    // The first device read of the replay has the right address and misses entry 0. It is
+    // then taken as a new read, also while the read limit or the load queue is full.
+    misses = rp_misses;
+    fill_retained(DEV_BASE + 32'h400);
+    trail_run = 1;
+    lead_read_by(DEV_BASE + 32'h500, 100, "missed read taken as new with the log full");
+    wait_lead_idle();
+    check(rp_misses == misses + 1, "replay miss with the log full");
+    check(sent_once(DEV_BASE + 32'h500), "missed read sent once");
+    end_replay();
+    wait_trail_idle();
+
+    misses = rp_misses;
+    fill_retained(DEV_BASE + 32'h440);
+    trail_run = 1;
+    mem_lat   = 200;
+    for (int i = 0; i < RD_OUTST; i++) lead_read(32'h0000_B000 + 32'(4 * i));
+    fork
+      lead_read(DEV_BASE + 32'h540);
+    join_none
+    wait_cycles(20);
+    mem_lat = 0;
+    check(lead_ar_q.size() == 1, "missed read waits for the read limit");
+    check(rp_misses == misses + 1, "replay miss with the read limit full");
+    wait fork;
+    wait_lead_idle();
+    check(sent_once(DEV_BASE + 32'h540), "missed read sent once after the read limit");
+    end_replay();
+    wait_trail_idle();
+
+    misses = rp_misses;
+    fill_retained(DEV_BASE + 32'h480);
+    for (int i = 0; i < LQ_DEPTH; i++) lead_read(32'h0000_C000 + 32'(4 * (i % 64)));
+    wait_lead_idle();
+    check(!lq.room, "load queue full");
+    fork
+      lead_read(DEV_BASE + 32'h580);
+    join_none
+    wait_cycles(20);
+    check(lead_ar_q.size() == 1, "missed read waits for the load queue");
+    check(rp_misses == misses + 1, "replay miss with the load queue full");
+    trail_run = 1;
+    wait fork;
+    wait_lead_idle();
+    check(sent_once(DEV_BASE + 32'h580), "missed read sent once after the load queue");
+    end_replay();
+    wait_trail_idle();
+
+    // ORPHANS OF TWO ROLLBACKS
+    // Eight slow reads become orphans at a rollback, and eight more at a second one. New reads
+    // wait until the orphans and open reads leave room, get their own responses, and are sent
+    // in the cycle after they are accepted.
+    trail_run   = 0;
+    mem_lat     = 300;
+    mem_ar_open = 1;
+    send_check  = 1;
+    for (int i = 0; i < RD_OUTST; i++) lead_read({ORPHAN_PAGE, 8'(4 * i)});
+    wait (send_due.size() == 0);
+    rollback();
+    for (int i = 0; i < RD_OUTST; i++) lead_read({ORPHAN_PAGE, 8'(32 + 4 * i)});
+    wait (send_due.size() == 0);
+    rollback();
+    check(rd_flight.size() == 2 * RD_OUTST, "sixteen orphans owed by the interconnect");
+    orphan_check = 1;
+    trail_run = 1;
+    for (int i = 0; i < 2 * RD_OUTST; i++) lead_read(32'h0000_9100 + 32'(4 * i));
+    wait_lead_idle();
+    check(send_due.size() == 0, "every new read sent");
+    check(rd_flight.size() == 0, "every orphan response returned");
+    orphan_check = 0;
+    send_check   = 0;
+    mem_lat      = 0;
+    mem_ar_open  = 0;
+    end_replay();
+    wait_trail_idle();
+
+    // READ LATENCY
+    // Single reads and streams of eight at several interconnect latencies
+    mem_ar_open = 1;
+    lat_check   = 1;
+    for (int c = 0; c < 4; c++) begin
+      mem_lat = LAT_CASES[c];
+      lead_read(32'h0000_D000 + 32'(c * 64));
+      wait_lead_idle();
+      for (int i = 0; i < RD_OUTST; i++) lead_read(32'h0000_D100 + 32'(c * 64 + 4 * i));
+      wait_lead_idle();
+    end
+    lat_check   = 0;
+    mem_lat     = 0;
+    mem_ar_open = 0;
+    check(lead_ic_lat.size() == 0, "every timed read answered");
+    wait_trail_idle();
+
     // Trailing writes in lockstep are answered and dropped.
     trail_write(32'h0000_7000, 8'h0F);
     wait_cycles(6);
@@ -983,12 +1257,15 @@ module tb_lead_path;
     // A burst is answered here even with WLAST on its first beat, and is never forwarded.
     trail_write(32'h0000_8018, 8'h0F, 8'd1, 1'b1);
     trail_write(32'h0000_801C, 8'hF0);
+    // A trailing read presented during a resync halt is answered here.
+    rcv.busy <= 1'b1;
+    trail_read(32'h0000_8020, 3'd2, 8'd0, -1, 64'h0, OKAY);
     wait_cycles(20);
+    rcv.busy <= 1'b0;
     check(trail_exp.size() == 0, "split-mode trailing reads answered");
     check(split_reads == 2, $sformatf("%0d reads forwarded, expected 2", split_reads));
     check(split_writes == 2, $sformatf("%0d writes forwarded, expected 2", split_writes));
-    check(trail_w_taken == 11, $sformatf("%0d trailing W beats taken, expected 11",
-                                         trail_w_taken));
+    check(trail_w_taken == 11, $sformatf("%0d trailing W beats taken, expected 11", trail_w_taken));
     check(trail_b == 7, $sformatf("%0d trailing write responses, expected 7", trail_b));
 
     wait_cycles(10);
