@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work by working concrete cases through it and
 recomputing its budgets. Every finding below was fixed in the architecture, and the
 interface specification describes the fixed behaviour. DR-14 to DR-18 come from a second
-review of the amended plan. The last column follows the tests as they land.
+review of the amended plan, and DR-19 to DR-29 from a review of the changed plan, which
+worked cases through the specification and the microarchitecture notes. The last column
+follows the tests as they land.
 
 .. list-table::
    :header-rows: 1
@@ -176,4 +178,98 @@ review of the amended plan. The last column follows the tests as they land.
        to be written, plus 8. Every retired store's write then finds room, and a hold ends
        or times out.
      - ``test_write_stall_detection``
+     - planned
+   * - DR-19
+     - At L = 256 with a store every two cycles and a 48-cycle write round trip about 154
+       entries are in use, while 160 entries with the fence margin of 8 close the lead fence
+       at 152. The lead stalls about 1% of cycles before the fence reaction adds more.
+     - high, throughput figure at risk
+     - The store buffer has 176 entries, which moves the limit to a write round trip of
+       about 80 cycles.
+     - ``test_write_roundtrip_48``
+     - planned
+   * - DR-20
+     - A record behind a store whose write is late is evaluated only when the hold ends. A
+       hold could last WR_TIMEOUT cycles, up to 16,383, so a divergence on that record could
+       be flagged long after its deadline.
+     - high, detection figure missed
+     - The core contract bounds a conforming lead's write to four cycles after its store
+       retires, so no hold occurs at a legal latency. WR_TIMEOUT resets to 6, so a late lead
+       write becomes a lead-bus fault and a fault behind it still shows by D + 8.
+     - ``test_detect_latency``
+     - planned
+   * - DR-21
+     - The lead takes NMI 1, a second NMI edge sets the latch while the handler runs, and a
+       rollback replays NMI 1. Its trap record cleared the latch, so NMI 2 was lost. An
+       early replay end that dropped NMI 1 merged it with the latched NMI 2.
+     - high, lost interrupt
+     - A delivered NMI trap never clears the latch during a replay, and a small pending
+       count keeps a dropped NMI apart from a latched one.
+     - ``unit_irq_sync`` NMI replay case
+     - planned
+   * - DR-22
+     - Writes dropped during a halt were never captured, so the count of retired but
+       unwritten stores grew by up to six per rollback and the lead fence finally stayed
+       closed. A read answered locally in a resync halt counted as accepted without a
+       retired record.
+     - high, hang
+     - Both counts restart at every flush, rollback and resync alike.
+     - ``unit_store_buf``, ``unit_lead_path``
+     - planned
+   * - DR-23
+     - A corrupted base pointer fills the retained log with 16 kept side-effecting reads. In
+       the replay the correct read does not match, needs a free entry as a new read, and is
+       never accepted, so the miss is never seen.
+     - high, hang
+     - Match or miss is decided on the presented read, before the free-entry check, and a
+       miss drops the kept entries.
+     - ``unit_lead_path`` full-log miss case
+     - planned
+   * - DR-24
+     - With 300-cycle reads, two rollbacks in a row leave 16 orphaned reads in flight. A
+       17th read without bookkeeping would take an orphan's response.
+     - high, silent corruption
+     - Every orphan keeps its in-flight entry until its response returns, and acceptance
+       waits for a free entry.
+     - ``unit_lead_path`` double-rollback case
+     - planned
+   * - DR-25
+     - Delivery raised the line one cycle before it opened the fence to S + 1. At L = 8 a
+       trailing core lagging by six cycles then retired the trap record after its cut-off.
+     - medium, false timing fault
+     - The line rises and the fence opens to S + 1 in the same cycle.
+     - ``test_l8_trailing_stalls``, ``unit_irq_sync_lat8``
+     - planned
+   * - DR-26
+     - The design counted the write timeout in cycles with store-buffer room and the
+       specification in cycles in which the write channel could accept a write.
+     - medium, false lead-bus fault
+     - The specification counts cycles with a free store-buffer entry, as the design does,
+       and the core contract keeps BREADY high.
+     - ``unit_compare_hold``
+     - planned
+   * - DR-27
+     - After a rollback the correct path may never read the retained device entry and never
+       sleep, or it may sleep at an event with a line its mie does not enable. The replay
+       then never ends and the lines stay masked.
+     - medium, hang
+     - The replay ends with a replay fault when the lead retires record E + 64 with entries
+       or events left, or after 64 cycles held at an event.
+     - ``unit_irq_sync`` progress case
+     - planned
+   * - DR-28
+     - The read path added three cycles, not two, when the interconnect answered in the
+       cycle after the address handshake.
+     - low, documentation
+     - The specification gives both figures. The interconnect port passes lead read data
+       through when its buffer is empty.
+     - ``unit_lead_path``
+     - planned
+   * - DR-29
+     - A change from rollback to detect-only mode during a replay left the replay end rules
+       undefined.
+     - low, documentation
+     - The end rules run in every mode, and a replay fault in detect-only mode sets the safe
+       state.
+     - ``unit_irq_sync``
      - planned
