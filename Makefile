@@ -11,7 +11,7 @@ ASAP7_F := syn/hlsc_asap7.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hlsc_top rtl/hlsc_waivers.vlt
 SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 
-.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab mutants coverage synth model clean
+.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab mutants coverage formal synth model clean
 
 ci: lint test elab mutants
 
@@ -46,6 +46,10 @@ mutants:
 # LINE, BRANCH AND COVER-POINT COVERAGE
 coverage:
 	python3 dv/coverage/run.py --build $(abspath $(BUILD))/coverage --jobs $(JOBS)
+
+# FORMAL PROOFS
+formal:
+	bash formal/run.sh $(abspath $(BUILD))/formal
 
 # SYNTHESIS AND PROTOCOL MODELS, OUTSIDE CI
 synth:

@@ -9,4 +9,6 @@ rtl/chk/hlsc_ram_1r1w_chk.sv
 rtl/chk/hlsc_rec_fifo_chk.sv
 rtl/chk/hlsc_ram_1r1w_bind.sv
 rtl/chk/hlsc_rec_fifo_bind.sv
+rtl/chk/hlsc_rec_fifo_proof_chk.sv
+rtl/chk/hlsc_rec_fifo_proof_bind.sv
 dv/unit/rec_fifo/tb_rec_fifo.sv

@@ -22,4 +22,6 @@ rtl/hlsc_store_buf_merge.sv
 rtl/hlsc_store_buf.sv
 rtl/chk/hlsc_store_buf_chk.sv
 rtl/chk/hlsc_store_buf_bind.sv
+rtl/chk/hlsc_store_buf_proof_chk.sv
+rtl/chk/hlsc_store_buf_proof_bind.sv
 dv/unit/store_buf/tb_store_buf.sv

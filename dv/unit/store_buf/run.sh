@@ -24,6 +24,8 @@ files="$build/store_buf_tb.f"
   echo "$root/rtl/hlsc_store_buf.sv"
   echo "$root/rtl/chk/hlsc_store_buf_chk.sv"
   echo "$root/rtl/chk/hlsc_store_buf_bind.sv"
+  echo "$root/rtl/chk/hlsc_store_buf_proof_chk.sv"
+  echo "$root/rtl/chk/hlsc_store_buf_proof_bind.sv"
   echo "$here/tb_store_buf.sv"
 } >"$files"
 

@@ -1,0 +1,31 @@
+[tasks]
+bmc
+cover
+
+[options]
+timeout 1500
+bmc: mode bmc
+bmc: depth 13
+cover: mode cover
+cover: depth 12
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang hlsc_pkg.sv hlsc_cfg_if.sv hlsc_rcv_if.sv hlsc_rec_if.sv hlsc_head_if.sv hlsc_ram_1r1w.sv hlsc_rec_fifo.sv hlsc_rec_fifo_proof.sv --top hlsc_rec_fifo_proof
+prep -flatten -top hlsc_rec_fifo_proof
+# Data flops without reset start at zero. Control flops are reset in the first cycle.
+setundef -init -zero
+opt -full
+
+[files]
+../rtl/hlsc_pkg.sv
+../rtl/hlsc_cfg_if.sv
+../rtl/hlsc_rcv_if.sv
+../rtl/hlsc_rec_if.sv
+../rtl/hlsc_head_if.sv
+../rtl/hlsc_ram_1r1w.sv
+../rtl/hlsc_rec_fifo.sv
+hlsc_rec_fifo_proof.sv

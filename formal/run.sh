@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Usage: run.sh BUILD_DIR
+# Runs every task of every proof in this folder. A proof that fails, times out or ends
+# undecided fails the run.
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=${1:?usage: run.sh BUILD_DIR}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+# Yosys's ABC hangs with a long TMPDIR
+export TMPDIR=/tmp
+
+passed=0
+failed=0
+
+# Every task runs in its own folder, all at once
+names=()
+pids=()
+starts=()
+for sby_file in "$here"/*.sby; do
+  name=$(basename "$sby_file" .sby)
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$/d;p}' "$sby_file" | awk '{print $1}')
+  for task in $tasks; do
+    rm -rf "$build/${name}_$task"
+    (cd "$here" && sby -f "$sby_file" --prefix "$build/$name" "$task") >"$build/${name}_$task.log" 2>&1 &
+    names+=("${name}_$task")
+    pids+=($!)
+    starts+=("$SECONDS")
+  done
+done
+
+for i in "${!pids[@]}"; do
+  wait "${pids[$i]}"
+  rc=$?
+  dir="$build/${names[$i]}"
+  status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo NONE)
+  if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    printf 'pass  %-20s %5ds\n' "${names[$i]}" $((SECONDS - starts[i]))
+  else
+    failed=$((failed + 1))
+    printf 'FAIL  %-20s %5ds  %s (see %s)\n' "${names[$i]}" $((SECONDS - starts[i])) "$status" \
+      "$build/${names[$i]}.log"
+  fi
+done
+
+echo "formal: $passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
