@@ -574,7 +574,9 @@ cycle P + L - 1, that is L - 1 cycles after its lead record. A record that arriv
 last allowed cycle is still seen, because the trailing FIFO passes a record to its head in
 the cycle it leaves ``trace_in``. The trailing core retires a record one cycle after its
 lead record at the earliest (see the fences), so the trailing core has L - 2 cycles of
-slack at every latency.
+slack at every latency. The same holds at an interrupt event: a trailing core that retires
+S no more than L - 2 cycles after the lead did, and takes the event in the cycle it is
+driven, retires S + 1 by its cut-off (see Three-step delivery).
 
 Outcomes, checked in this order for each record:
 
@@ -672,8 +674,9 @@ The lead fence is low from the first cycle after reset. It closes for two limits
   written, plus 8. This keeps room for every retired store's write, so a hold on a missing
   write always ends or times out.
 
-The trailing fence never passes the next undelivered event, because it reacts to the lead
-trap record in the cycle after it appears on the lead port.
+An event is undelivered from the cycle after its lead record S + 1 appears on the lead port,
+so the trailing fence of that cycle already holds at S. The trailing fence therefore never
+passes an undelivered event.
 
 Halt and state load
 -------------------
@@ -752,11 +755,13 @@ when nothing masks it. Line 4 is IRQ_STATUS.WERR, which reaches ``lead_irq[4]`` 
 cycles of being set. In lockstep, lines 4:0 are masked towards the lead while the event
 log holds 6 or more of its 8 entries, and while a replay runs.
 
-A synchronized rising edge of ``nmi_in`` sets the presented NMI latch, which drives
-``lead_nmi`` under the same masks. The latch clears when the lead's NMI trap record
-appears on the lead port, so ``lead_nmi`` is low from the next cycle and the lead takes
-each NMI once. Further edges while the latch is set are merged into it. An edge while the lead
-is in its NMI handler sets the latch again, and the lead takes that NMI after its MRET.
+A synchronized rising edge of ``nmi_in`` makes an NMI pending for the lead, and
+``lead_nmi`` is driven while one is pending, under the same masks. An NMI trap record of
+the lead takes one pending NMI in the cycle it appears on the lead port. When none is left,
+``lead_nmi`` is low from the next cycle, so the lead takes each NMI once. An edge while an
+NMI is pending is merged into it. An edge while the lead is in its NMI handler makes an NMI
+pending again, and the lead takes it after its MRET. A replay can add pending NMIs, and
+up to three are kept (see Replay).
 
 Event log
 ~~~~~~~~~
@@ -780,15 +785,22 @@ Three-step delivery
 An event at S is delivered to the trailing core, and during a replay to the lead, in three
 steps:
 
-1. The fence holds at S. Let u be the cycle in which the core retired S (or, when it
-   resumed from a state load right after S, the cycle in which ``halt_req`` fell), and e
-   the cycle in which the lead record S + 1 that created the event appeared on the lead
-   port. In cycle max(u, e) + 1 the recorded lines, or the NMI, are driven on the core's
-   inputs.
-2. One cycle later the fence opens to exactly S + 1, so the core can retire one record,
-   which must be the trap record (for a wake, the record after the WFI).
+1. The fence holds at S.
+2. In cycle d the recorded lines, or the NMI, are driven on the core's inputs, and in the
+   same cycle the fence opens to exactly S + 1. The core decides from its inputs of that
+   cycle, so it can retire S + 1 at once. That record must be the trap record (for a wake,
+   the record after the WFI).
 3. In the cycle after record S + 1 appears on the core's port, the line drops and the
    fence follows its normal rule again, up to the next event.
+
+Let u be the cycle in which the core retired S (or, when it resumed from a state load right
+after S, the cycle in which ``halt_req`` fell), and e the cycle in which the lead record
+S + 1 that created the event appeared on the lead port:
+
+- For the trailing core, d is max(u + 1, e + 2). When a replay runs in cycle e + 1
+  (STATUS.REPLAY), d is max(u + 1, e + 3), where e is the cycle in which the replaying
+  lead retired S + 1 again.
+- For the replaying lead, d is u + 1.
 
 The delivered record is compared with the lead's like any other, so a trailing core that
 does not take the interrupt at S + 1 gives a compare fault. Events are delivered one at a
@@ -843,30 +855,20 @@ S = 100:
      - u = 15
    * - 16
      -
-     -
-     - 100
-     - 1
-     - step 1
-   * - 17
-     -
-     -
-     - 101
-     - 1
-     - step 2
-   * - 18
-     -
      - 101 (IRQ trap)
      - 101
      - 1
-     - trailing core takes it
-   * - 19
+     - step 2, d = 16, the trailing core takes it
+   * - 17
      -
      -
      - 103
      - 0
      - step 3
 
-Lead record 101 has D = 12 + 1 + 16 = 29, so trailing record 101 was due by cycle 27.
+Lead record 101 has D = 12 + 1 + 16 = 29, so trailing record 101 was due by cycle 27. The
+tightest case has the lead retire S and S + 1 in one cycle e and the trailing core retire S
+in e + L - 2. Then d = e + L - 1, and S + 1 meets its cut-off in the last allowed cycle.
 
 Wake events rely on level interrupts that stay asserted until software clears them. A line
 that drops by itself between the lead's wake and its next boundary can make the trailing
@@ -875,9 +877,9 @@ core trap where the lead did not, which is detected as a compare fault.
 Split mode
 ~~~~~~~~~~
 
-Both cores get the synchronized lines unmasked. Each core has its own NMI latch, set by a
-synchronized rising edge and cleared by that core's NMI trap record. Nothing is logged and
-no event is delivered.
+Both cores get the synchronized lines unmasked. Each core has its own pending NMI, set by a
+synchronized rising edge and taken by that core's NMI trap record in the cycle it appears on
+the core's port. Nothing is logged and no event is delivered.
 
 Data ports
 ----------
@@ -1161,6 +1163,8 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
 - The lead's live interrupt lines and NMI are masked. The lead fence stops the lead at each
   logged event, and the event is delivered to the lead by the three steps above. The
   trailing core gets the same events as in normal operation.
+- An NMI that the lead takes at a logged NMI event repeats one it took before the rollback,
+  so its trap record takes no pending NMI.
 - Each lead side-effecting read is matched, in order, against the next retained entry. If
   ARADDR, ARSIZE and ARLEN are equal, the read is answered from the entry once it is
   filled and is never reissued. Its new load-queue entry gets the same data and response.
@@ -1175,12 +1179,22 @@ The replay ends early, counting one replay fault, when:
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires its eighth load-class record numbered after E while a retained entry is
   left.
+- The lead retires record E + 64 while a retained entry or an event is left.
+- The lead retires nothing for 64 consecutive cycles in which a logged event alone closes
+  its fence (no halt or limit) and every read accepted from it since the last flush has
+  retired its load-class record. This ends, for example, a replay in which the lead sleeps
+  at a wake event whose lines its mie no longer enables.
+
+These rules apply in both lockstep modes, so a change to detect-only during a replay
+leaves them in force.
 
 The replay ends normally once record E has been retired (or was already verified at the
 resume) and no retained entry or event is left. A WFI numbered E with no event ends it
 normally, because the lead was asleep there at the halt. At any end, the rest of both logs is
-dropped, the live lines are unmasked, and an NMI among the dropped events is presented
-again. STATUS.REPLAY is high from the resume until the end.
+dropped and the live lines are unmasked. An event dropped by an early end can still hold
+the trailing fence in the cycle after it is dropped. Each NMI event among the dropped ones
+becomes pending again, in addition to any NMI already pending, up to three in all, so the
+lead takes each of them. STATUS.REPLAY is high from the resume until the end.
 
 Resync
 ------
@@ -1549,9 +1563,9 @@ Where requests meet
      - Recorded and raised as usual. Verified stores keep draining and unverified ones are
        discarded. The rollback is not disturbed.
    * - fault in the same cycle as a pending interrupt
-     - The interrupt is not lost. A level line is still asserted and an NMI stays in its
-       latch. One already taken is in the event log and is replayed at its number. Either is
-       taken again after the rollback.
+     - The interrupt is not lost. A level line is still asserted and an NMI stays
+       pending. One already taken is in the event log and is replayed at its number.
+       Either is taken again after the rollback.
    * - fault on slot 1 of a pair whose slot 0 matches
      - Slot 0 is verified and slot 1 is not. The rollback resumes at slot 1's number.
    * - APB write to MODE or LATENCY in mid-traffic
@@ -1560,11 +1574,11 @@ Where requests meet
    * - trailing read that arrives before the lead's entry is filled
      - Accepted. Its R beats wait for the fill.
    * - NMI while the NMI handler is in service
-     - The latch is set and ``lead_nmi`` is presented. The lead takes it after its MRET.
+     - The NMI is pending and ``lead_nmi`` is presented. The lead takes it after its MRET.
        More edges in the meantime give one NMI.
    * - interrupt while the event log is nearly full
      - The lines and NMI are masked to the lead until the log holds fewer than 6 entries.
-       A level line still asserted and a latched NMI are taken then.
+       A level line still asserted and a pending NMI are taken then.
    * - second transient fault during a rollback
      - Counted, nothing new starts.
    * - resync request during a rollback or replay

@@ -22,14 +22,17 @@ module hlsc_irq_sync
 );
 
   localparam int unsigned PTR_W = EVT_PTR_W + 1;  // wrap bit on top
+  localparam int unsigned WINDOW = 3;  // entries from the match pointer on, kept in flops
+  localparam int unsigned NMI_CNT_W = 2;
+  localparam int unsigned NMI_CNT_MAX = (1 << NMI_CNT_W) - 1;
 
   typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [NMI_CNT_W-1:0] nmi_cnt_t;
 
-  // Delivery of one event: hold at S, line driven, fence at S + 1
-  typedef enum logic [1:0] {
-    STEP_HOLD = 2'd0,
-    STEP_LINE = 2'd1,
-    STEP_OPEN = 2'd2
+  // Delivery of one event: hold at S, then the line with the fence at S + 1
+  typedef enum logic {
+    STEP_HOLD = 1'b0,
+    STEP_OPEN = 1'b1
   } step_e;
 
   // The wrap bit only orders pointers, the slot is the low part
@@ -46,6 +49,10 @@ module hlsc_irq_sync
       if (code == IRQ_CAUSE[i]) line[i] = 1'b1;
     end
     return line;
+  endfunction
+
+  function automatic logic is_trap_evt(input rec_kind_e kind, input trap_kind_e trap_kind);
+    return kind == KIND_TRAP && trap_kind inside {TRAP_IRQ, TRAP_NMI};
   endfunction
 
   // SYNCHRONIZERS
@@ -82,6 +89,7 @@ module hlsc_irq_sync
 
   // STATE
   hlsc_evt_t log_q[EVT_DEPTH];
+  hlsc_evt_t window_q[WINDOW];  // copies of the entries at mptr_q and the two after it
   ptr_t head_q;  // oldest entry, leaves at verification
   ptr_t tptr_q;  // next entry for the trailing core
   ptr_t mptr_q;  // next entry the replaying lead has not matched
@@ -91,14 +99,15 @@ module hlsc_irq_sync
   logic [SEQ_W-1:0] end_seq_q;  // lead_last at the halt
   step_e tstep_q;
   step_e lstep_q;
-  logic wfi_q;
+  logic wfi_q;  // the youngest lead record is a WFI
   logic [SEQ_W-1:0] wfi_seq_q;
   logic [IRQ_W-1:0] sleep_q;
   logic nmi_prev_q;
-  logic lead_latch_q;
+  nmi_cnt_t nmi_count_q;  // NMIs owed to the lead, saturating
   logic trail_latch_q;
   logic [IRQ_W-1:0] lead_irq_q;
   logic [IRQ_W-1:0] lead_irq_prev_q;
+  logic [SEQ_W-1:0] last_prev_q;  // lead_last before the records on lead_rec
   logic lead_nmi_q;
   logic [IRQ_W-1:0] trail_irq_q;
   logic trail_nmi_q;
@@ -110,29 +119,28 @@ module hlsc_irq_sync
   hlsc_evt_t evt_q;
 
   // LEAD RECORD WALK
-  // Both slots are walked in order. A replaying lead is matched against the retained
-  // entries, and outside a replay its traps and WFI wake-ups append new entries.
-  hlsc_evt_t expect_evt[3];  // entries from the match pointer on
-  logic retained[3];
+  // The records leaving the lead trace_in are walked in slot order. A replaying lead is
+  // matched against the window of retained entries, and outside a replay its traps and WFI
+  // wake-ups append new entries.
+  logic [SEQ_W-1:0] prev_seq[2];  // number before each record
+  logic retained[WINDOW];
+
+  assign prev_seq[0] = last_prev_q;
+  assign prev_seq[1] = lead_rec.rec[0].seq;
 
   always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      expect_evt[k] = log_q[slot_of(mptr_q+ptr_t'(k))];
-      retained[k]   = (mptr_q + ptr_t'(k)) != tail_q;
-    end
+    for (int k = 0; k < WINDOW; k++) retained[k] = (mptr_q + ptr_t'(k)) != tail_q;
   end
 
   logic                  walk_replay;
   logic      [      1:0] matched;
   logic                  miss;
-  ptr_t                  drop_ptr;
   logic                  walk_wfi;
   logic      [SEQ_W-1:0] walk_wfi_seq;
   logic      [IRQ_W-1:0] walk_sleep;
   logic      [      1:0] append_count;
   logic                  append_slot;
   hlsc_evt_t             append_evt   [2];
-  logic                  nmi_clear;
 
   always_comb begin
     // Only the number, kind and cause of a record matter here
@@ -150,7 +158,6 @@ module hlsc_irq_sync
     walk_replay   = replay_q;
     matched       = '0;
     miss          = 1'b0;
-    drop_ptr      = mptr_q;
     walk_wfi      = wfi_q;
     walk_wfi_seq  = wfi_seq_q;
     walk_sleep    = sleep_q | lead_irq_prev_q;
@@ -158,7 +165,6 @@ module hlsc_irq_sync
     append_slot   = 1'b0;
     append_evt[0] = '0;
     append_evt[1] = '0;
-    nmi_clear     = 1'b0;
 
     for (int s = 0; s < 2; s++) begin
       r        = lead_rec.rec[s];
@@ -166,14 +172,14 @@ module hlsc_irq_sync
       trap_nmi = r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI;
       trap_evt = trap_irq || trap_nmi;
       is_wfi   = r.kind == KIND_WFI;
-      expected = expect_evt[matched];
+      expected = window_q[matched];
       consumed = 1'b0;
       leave    = 1'b0;
 
       if (lead_rec.valid[s]) begin
         // Replay match
         if (walk_replay) begin
-          if (retained[matched] && r.seq == expected.seq + 1'b1) begin
+          if (retained[matched] && prev_seq[s] == expected.seq) begin
             case (expected.kind)
               EVT_WAKE: consumed = !trap_evt;
               EVT_NMI:  consumed = trap_nmi;
@@ -197,7 +203,7 @@ module hlsc_irq_sync
           // A WFI needs an event logged at its own number, or the lead sleeps for good
           if (is_wfi && !leave) begin
             if (retained[matched]) begin
-              leave = r.seq != expect_evt[matched].seq;
+              leave = r.seq != window_q[matched].seq;
               miss  = miss || leave;
             end else begin
               leave = 1'b1;
@@ -205,10 +211,7 @@ module hlsc_irq_sync
             end
           end
 
-          if (leave) begin
-            walk_replay = 1'b0;
-            drop_ptr    = mptr_q + ptr_t'(matched);
-          end
+          if (leave) walk_replay = 1'b0;
         end
 
         // New entries. WFIs are followed in a replay too, because a lead that leaves the
@@ -224,7 +227,7 @@ module hlsc_irq_sync
           end
           if (trap_evt && !walk_replay) begin
             append_evt[append_slot] = '{
-                seq: r.seq - 1'b1,
+                seq: prev_seq[s],
                 kind: trap_nmi ? EVT_NMI : EVT_IRQ,
                 lines: trap_nmi ? '0 : cause_line(r.val[4:0])
             };
@@ -237,59 +240,81 @@ module hlsc_irq_sync
             walk_sleep   = lead_irq_prev_q;
           end
         end
-
-        if (trap_nmi && !consumed) nmi_clear = 1'b1;
       end
     end
 
     // The sequencer ends the replay
     if (walk_replay && rcv.replay_end) begin
       walk_replay = 1'b0;
-      drop_ptr    = mptr_q + ptr_t'(matched);
     end
   end
 
   // LOG UPDATE
+  // The entries up to keep_end stay, and count_after includes the appends, not the frees.
+  hlsc_evt_t log_next    [EVT_DEPTH];
   logic      dropping;
-  ptr_t      append_base;
+  ptr_t      drop_ptr;
+  ptr_t      keep_end;
+  ptr_t      count_after;
   ptr_t      tail_next;
   // Observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic      overflow;
   /* verilator lint_on UNUSEDSIGNAL */
-  hlsc_evt_t log_next    [EVT_DEPTH];
-  logic      nmi_dropped;
 
-  assign dropping    = replay_q && !walk_replay;
-  assign append_base = dropping ? drop_ptr : tail_q;
+  assign dropping = replay_q && !walk_replay;
+  assign drop_ptr = mptr_q + ptr_t'(matched);
+  assign keep_end = dropping ? drop_ptr : tail_q;
 
   always_comb begin
-    ptr_t             count_after;
-    logic [PTR_W-1:0] span;
-    logic [PTR_W-1:0] offset;
-
     log_next    = log_q;
     overflow    = 1'b0;
-    count_after = append_base - head_q;
+    count_after = dropping ? (mptr_q - head_q) + ptr_t'(matched) : tail_q - head_q;
     for (int k = 0; k < 2; k++) begin
       if (k < int'(append_count)) begin
         if (count_after < ptr_t'(EVT_DEPTH)) begin
-          log_next[slot_of(append_base+ptr_t'(k))] = append_evt[k];
+          log_next[slot_of(keep_end+ptr_t'(k))] = append_evt[k];
           count_after = count_after + 1'b1;
         end else begin
           overflow = 1'b1;
         end
       end
     end
-    tail_next   = head_q + count_after;
+    tail_next = head_q + count_after;
+  end
 
-    // Any NMI among the entries dropped at the end of a replay is presented again
-    nmi_dropped = 1'b0;
-    span        = tail_q - drop_ptr;
+  // NMIs DROPPED AT THE END OF A REPLAY
+  // Counted from flops for each number of entries the walk can match, so that the walk only
+  // selects one count.
+  logic     [PTR_W-1:0] nmi_ahead;  // NMI entries from the match pointer to the tail
+  logic     [PTR_W-1:0] nmi_after_one;
+  logic     [PTR_W-1:0] nmi_after_two;
+  nmi_cnt_t             nmi_dropped;
+
+  always_comb begin
+    logic [PTR_W-1:0] span;
+    logic [PTR_W-1:0] offset;
+    logic [PTR_W-1:0] lost;
+    span      = tail_q - mptr_q;
+    nmi_ahead = '0;
     for (int i = 0; i < EVT_DEPTH; i++) begin
-      offset = PTR_W'(i) - PTR_W'(slot_of(drop_ptr));
+      offset = PTR_W'(i) - PTR_W'(slot_of(mptr_q));
       offset[EVT_PTR_W] = 1'b0;
-      if (dropping && offset < span && log_q[i].kind == EVT_NMI) nmi_dropped = 1'b1;
+      if (offset < span && log_q[i].kind == EVT_NMI) nmi_ahead = nmi_ahead + 1'b1;
+    end
+    nmi_after_one = nmi_ahead - PTR_W'(window_q[0].kind == EVT_NMI);
+    nmi_after_two = nmi_after_one - PTR_W'(window_q[1].kind == EVT_NMI);
+
+    // Entries matched in this cycle are not dropped
+    case (matched)
+      2'd0:    lost = nmi_ahead;
+      2'd1:    lost = nmi_after_one;
+      default: lost = nmi_after_two;
+    endcase
+    nmi_dropped = '0;
+    if (dropping) begin
+      if (lost > PTR_W'(NMI_CNT_MAX)) nmi_dropped = nmi_cnt_t'(NMI_CNT_MAX);
+      else nmi_dropped = nmi_cnt_t'(lost);
     end
   end
 
@@ -308,39 +333,56 @@ module hlsc_irq_sync
   );
   assign head_next = head_q + ptr_t'(free_first) + ptr_t'(free_second);
 
-  // LEAD DELIVERY DURING A REPLAY
-  hlsc_evt_t lead_evt;
-  hlsc_evt_t lead_evt_after;
-  logic      lead_pending;
-  logic      lead_advance;
-  ptr_t      mptr_next;
-  ptr_t      rptr_next;
-  step_e     lstep_next;
+  // MATCH WINDOW
+  // Nothing is appended while the walk still matches, so the entries behind the window are
+  // read from the log flops.
+  hlsc_evt_t window_behind[2];
+  hlsc_evt_t window_next[WINDOW];
 
-  assign lead_evt       = log_q[slot_of(rptr_q)];
-  assign lead_evt_after = log_q[slot_of(rptr_q+1'b1)];
-  assign lead_pending   = replay_q && rptr_q != tail_q;
-  assign lead_advance   = lstep_q == STEP_OPEN && lead_rec.peek_last_seq == lead_evt.seq + 1'b1;
+  assign window_behind[0] = log_q[slot_of(mptr_q+ptr_t'(3))];
+  assign window_behind[1] = log_q[slot_of(mptr_q+ptr_t'(4))];
+
+  always_comb begin
+    case (matched)
+      2'd0:    window_next = window_q;
+      2'd1:    window_next = '{window_q[1], window_q[2], window_behind[0]};
+      default: window_next = '{window_q[2], window_behind[0], window_behind[1]};
+    endcase
+  end
+
+  // LEAD DELIVERY DURING A REPLAY
+  hlsc_evt_t             lead_evt;
+  hlsc_evt_t             lead_after;
+  logic                  lead_pending;
+  logic                  lead_pending_after;
+  logic                  lead_advance;
+  ptr_t                  mptr_next;
+  ptr_t                  rptr_next;
+  step_e                 lstep_next;
+  evt_kind_e             lead_next_kind;
+  logic      [IRQ_W-1:0] lead_next_lines;
+  logic      [SEQ_W-1:0] lead_seq_hold;
+  logic      [SEQ_W-1:0] lead_seq_open;
+
+  assign lead_evt           = log_q[slot_of(rptr_q)];
+  assign lead_after         = log_q[slot_of(rptr_q+1'b1)];
+  assign lead_pending       = replay_q && rptr_q != tail_q;
+  assign lead_pending_after = (rptr_q + 1'b1) != tail_q;
+  // The lead fence admits exactly S + 1 in the open step, so any record is that one
+  assign lead_advance       = lstep_q == STEP_OPEN && lead_rec.peek_valid[0];
 
   always_comb begin
     lstep_next = lstep_q;
-    case (lstep_q)
-      STEP_HOLD: begin
-        if (lead_pending && !halting && lead_rec.peek_last_seq == lead_evt.seq) begin
-          lstep_next = STEP_LINE;
-        end
+    if (lstep_q == STEP_HOLD) begin
+      if (lead_pending && !halting && lead_rec.peek_last_seq == lead_evt.seq) begin
+        lstep_next = STEP_OPEN;
       end
-      STEP_LINE: lstep_next = STEP_OPEN;
-      default: begin
-        if (lead_advance) begin
-          lstep_next = STEP_HOLD;
-          if (!halting && (rptr_q + 1'b1) != tail_q &&
-              lead_evt_after.seq == lead_rec.peek_last_seq) begin
-            lstep_next = STEP_LINE;
-          end
-        end
+    end else if (lead_advance) begin
+      lstep_next = STEP_HOLD;
+      if (!halting && lead_pending_after && lead_after.seq == lead_rec.peek_last_seq) begin
+        lstep_next = STEP_OPEN;
       end
-    endcase
+    end
 
     if (walk_replay) begin
       mptr_next = mptr_q + ptr_t'(matched);
@@ -352,156 +394,218 @@ module hlsc_irq_sync
     end
   end
 
-  // TRAILING DELIVERY
-  // Only entries the lead has taken (all of them outside a replay) are delivered, so
-  // the trailing core never takes an interrupt the lead did not.
-  logic  [SEQ_W-1:0] trail_evt_seq;
-  logic  [SEQ_W-1:0] trail_after_seq;
-  logic              trail_ready;
-  logic              trail_ready_after;
-  logic              trail_advance;
-  ptr_t              tptr_next;
-  step_e             tstep_next;
+  // Nothing is appended while the walk still matches, so the entries left are the retained
+  // ones behind the matched count
+  logic left_after;
 
-  assign trail_evt_seq = log_next[slot_of(tptr_q)].seq;
-  assign trail_after_seq = log_next[slot_of(tptr_q+1'b1)].seq;
-  assign trail_ready = tptr_q != mptr_next;
-  assign trail_ready_after = (tptr_q + 1'b1) != mptr_next;
-  assign trail_advance = tstep_q == STEP_OPEN && trail_rec.peek_last_seq == trail_evt_seq + 1'b1;
+  always_comb begin
+    case (matched)
+      2'd0:    left_after = retained[0];
+      2'd1:    left_after = retained[1];
+      default: left_after = retained[2];
+    endcase
+  end
+
+  // Lead fence request, taken by the recovery sequencer for the next cycle
+  assign lead_next_kind  = lead_advance ? lead_after.kind : lead_evt.kind;
+  assign lead_next_lines = lead_advance ? lead_after.lines : lead_evt.lines;
+  assign lead_seq_hold   = lead_advance ? lead_after.seq : lead_evt.seq;
+  assign lead_seq_open   = lead_advance ? lead_after.seq + 1'b1 : lead_evt.seq + 1'b1;
+  assign fence.evt_hold  = walk_replay && (lead_advance ? lead_pending_after : rptr_q != tail_q);
+  assign fence.evt_seq   = (lstep_next == STEP_OPEN) ? lead_seq_open : lead_seq_hold;
+
+  // FRESH EVENT
+  // The first event that the records on lead_rec create, found without the replay match.
+  // Outside a replay it is appended at the tail in this cycle, and the trailing core may
+  // start on it at once.
+  logic      fresh_valid;
+  hlsc_evt_t fresh_evt;
+
+  always_comb begin
+    // Only the number, kind and cause of a record matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    hlsc_rec_t r0;
+    hlsc_rec_t r1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    r0          = lead_rec.rec[0];
+    r1          = lead_rec.rec[1];
+    fresh_valid = 1'b0;
+    fresh_evt   = '{seq: last_prev_q, kind: EVT_WAKE, lines: sleep_q | lead_irq_prev_q};
+    if (lead_rec.valid[0] && (wfi_q || is_trap_evt(r0.kind, r0.trap_kind))) begin
+      fresh_valid = 1'b1;
+    end else if (lead_rec.valid[1] && (r0.kind == KIND_WFI || is_trap_evt(
+            r1.kind, r1.trap_kind
+        ))) begin
+      fresh_valid     = 1'b1;
+      fresh_evt.seq   = r0.seq;
+      fresh_evt.lines = lead_irq_prev_q;
+      r0              = r1;
+    end
+    if (is_trap_evt(r0.kind, r0.trap_kind)) begin
+      fresh_evt.kind  = r0.trap_kind == TRAP_NMI ? EVT_NMI : EVT_IRQ;
+      fresh_evt.lines = r0.trap_kind == TRAP_NMI ? '0 : cause_line(r0.val[4:0]);
+    end
+  end
+
+  // TRAILING DELIVERY
+  // Only entries the lead has taken (all of them outside a replay) are delivered, so the
+  // trailing core never takes an interrupt the lead did not. The trailing core's next event
+  // is read from the log flops, or is the fresh event when the log holds none for it.
+  logic                  fresh_ready;
+  logic                  cur_in_log;
+  logic                  after_in_log;
+  hlsc_evt_t             trail_evt;
+  hlsc_evt_t             trail_after;
+  logic                  trail_ready;
+  logic                  trail_ready_after;
+  logic                  trail_advance;
+  ptr_t                  tptr_next;
+  step_e                 tstep_next;
+  evt_kind_e             trail_next_kind;
+  logic      [IRQ_W-1:0] trail_next_lines;
+
+  assign fresh_ready = fresh_valid && !replay_q && !rcv.replay;
+  assign cur_in_log = tptr_q != tail_q;
+  assign after_in_log = (tptr_q + 1'b1) != tail_q;
+  assign trail_evt = cur_in_log ? log_q[slot_of(tptr_q)] : fresh_evt;
+  assign trail_after = after_in_log ? log_q[slot_of(tptr_q+1'b1)] : fresh_evt;
+  assign trail_ready = cur_in_log ? tptr_q != mptr_q : fresh_ready;
+  assign trail_ready_after = after_in_log ? (tptr_q + 1'b1) != mptr_q : fresh_ready;
+  // The trailing fence admits exactly S + 1 in the open step, so any record is that one
+  assign trail_advance = tstep_q == STEP_OPEN && trail_rec.peek_valid[0];
 
   always_comb begin
     tptr_next  = tptr_q;
     tstep_next = tstep_q;
-    case (tstep_q)
-      STEP_HOLD: begin
-        if (lockstep && !halting && trail_ready && trail_rec.peek_last_seq == trail_evt_seq) begin
-          tstep_next = STEP_LINE;
-        end
+    if (tstep_q == STEP_HOLD) begin
+      if (lockstep && !halting && trail_ready && trail_rec.peek_last_seq == trail_evt.seq) begin
+        tstep_next = STEP_OPEN;
       end
-      STEP_LINE: tstep_next = STEP_OPEN;
-      default: begin
-        if (trail_advance) begin
-          tptr_next  = tptr_q + 1'b1;
-          tstep_next = STEP_HOLD;
-          if (!halting && trail_ready_after && trail_after_seq == trail_rec.peek_last_seq) begin
-            tstep_next = STEP_LINE;
-          end
-        end
-      end
-    endcase
-  end
-
-  // TRAILING FENCE
-  // The lead port may carry an interrupt trap only in a cycle in which a line or the NMI
-  // is presented, because the core decides from its inputs of that cycle. In such a
-  // cycle the fence waits for the record to leave trace_in before it may pass it.
-  logic             port_quiet;
-  logic [SEQ_W-1:0] lead_bound;
-  logic             hold_stay;
-  logic             hold_advance;
-  logic [SEQ_W-1:0] hold_seq_stay;
-  logic [SEQ_W-1:0] hold_seq_advance;
-  logic [SEQ_W-1:0] fence_stay;
-  logic [SEQ_W-1:0] fence_advance;
-  logic [SEQ_W-1:0] fence_next;
-
-  assign port_quiet = lead_irq_q == '0 && !lead_nmi_q;
-  assign lead_bound = port_quiet ? lead_rec.peek_last_seq : lead_rec.last_seq;
-
-  assign hold_stay = tptr_q != tail_next;
-  assign hold_seq_stay = trail_evt_seq + SEQ_W'(tstep_q != STEP_HOLD);
-  assign hold_advance = (tptr_q + 1'b1) != tail_next;
-  assign hold_seq_advance = trail_after_seq;
-
-  assign fence_stay = (hold_stay && seq_before(
-      hold_seq_stay, lead_bound
-  )) ? hold_seq_stay : lead_bound;
-  assign fence_advance = (hold_advance && seq_before(
-      hold_seq_advance, lead_bound
-  )) ? hold_seq_advance : lead_bound;
-
-  always_comb begin
-    if (halting || (rcv.drain && !lockstep)) begin
-      fence_next = trail_rec.peek_last_seq;
     end else if (trail_advance) begin
-      fence_next = fence_advance;
-    end else begin
-      fence_next = fence_stay;
+      tptr_next  = tptr_q + 1'b1;
+      tstep_next = STEP_HOLD;
+      if (!halting && trail_ready_after && trail_after.seq == trail_rec.peek_last_seq) begin
+        tstep_next = STEP_OPEN;
+      end
     end
   end
 
-  // LEAD FENCE REQUEST, TAKEN BY THE RECOVERY SEQUENCER FOR THE NEXT CYCLE
-  // Both outcomes of this cycle on the lead port are prepared, its compare only selects.
-  logic                  replay_next;
-  logic                  lead_hold_stay;
-  logic                  lead_hold_advance;
-  logic      [SEQ_W-1:0] lead_seq_stay;
-  evt_kind_e             lead_kind_next;
-  logic      [IRQ_W-1:0] lead_lines_next;
+  assign trail_next_kind  = trail_advance ? trail_after.kind : trail_evt.kind;
+  assign trail_next_lines = trail_advance ? trail_after.lines : trail_evt.lines;
 
-  assign replay_next       = walk_replay;
-  assign lead_hold_stay    = rptr_q != tail_next;
-  assign lead_hold_advance = (rptr_q + 1'b1) != tail_next;
-  assign lead_seq_stay     = lead_evt.seq + SEQ_W'(lstep_q != STEP_HOLD);
-  assign fence.evt_hold    = replay_next && (lead_advance ? lead_hold_advance : lead_hold_stay);
-  assign fence.evt_seq     = lead_advance ? lead_evt_after.seq : lead_seq_stay;
-  assign lead_kind_next    = lead_advance ? lead_evt_after.kind : lead_evt.kind;
-  assign lead_lines_next   = lead_advance ? lead_evt_after.lines : lead_evt.lines;
+  // TRAILING FENCE
+  // The lead bound is lead_last of the next cycle, or S of the first event that the records
+  // on the lead commit port create. Older events hold the fence through the trailing core's
+  // next event.
+  logic [      1:0] port_evt;
+  logic             youngest_wfi;
+  logic [SEQ_W-1:0] lead_bound;
+  logic             log_kept;
+  logic [SEQ_W-1:0] log_seq;
+  logic [SEQ_W-1:0] log_hold;
+  logic [SEQ_W-1:0] fresh_hold;
+  logic [SEQ_W-1:0] fence_log;
+  logic [SEQ_W-1:0] fence_fresh;
+  logic [SEQ_W-1:0] fence_next;
+
+  assign youngest_wfi = lockstep && (lead_rec.valid[1] ? lead_rec.rec[1].kind == KIND_WFI :
+                                     lead_rec.valid[0] ? lead_rec.rec[0].kind == KIND_WFI : wfi_q);
+  assign port_evt[0] = lead_rec.peek_valid[0] && (youngest_wfi || is_trap_evt(
+      lead_rec.peek_rec[0].kind, lead_rec.peek_rec[0].trap_kind
+  ));
+  assign port_evt[1] = lead_rec.peek_valid[1] && (lead_rec.peek_rec[0].kind == KIND_WFI ||
+      is_trap_evt(
+      lead_rec.peek_rec[1].kind, lead_rec.peek_rec[1].trap_kind
+  ));
+  assign lead_bound = port_evt[0] ? lead_rec.last_seq :
+                      port_evt[1] ? lead_rec.peek_rec[0].seq : lead_rec.peek_last_seq;
+
+  // An entry that a replay drops in this cycle still holds the fence for one cycle, because
+  // the drop comes late out of the replay match.
+  assign log_seq = trail_advance ? log_q[slot_of(tptr_q+1'b1)].seq : log_q[slot_of(tptr_q)].seq;
+  assign log_hold = (tstep_next == STEP_OPEN) ? log_seq + 1'b1 : log_seq;
+  assign fresh_hold = (tstep_next == STEP_OPEN) ? fresh_evt.seq + 1'b1 : fresh_evt.seq;
+  assign fence_log = seq_before(log_hold, lead_bound) ? log_hold : lead_bound;
+  assign fence_fresh = seq_before(fresh_hold, lead_bound) ? fresh_hold : lead_bound;
+  assign log_kept = trail_advance ? after_in_log : cur_in_log;
+
+  always_comb begin
+    if (halting || (rcv.drain && !lockstep)) fence_next = trail_rec.peek_last_seq;
+    else if (log_kept) fence_next = fence_log;
+    else if (fresh_valid) fence_next = fence_fresh;
+    else fence_next = lead_bound;
+  end
 
   // LINES AND NMI
-  logic                  nmi_edge;
-  logic                  lead_latch_next;
-  logic                  trail_latch_next;
-  logic                  trail_nmi_clear;
-  logic                  wake_window;
-  logic                  nearly_full;
-  logic                  lead_masked;
-  evt_kind_e             trail_kind_next;
-  logic      [IRQ_W-1:0] trail_lines_next;
-  logic      [IRQ_W-1:0] lead_irq_next;
-  logic                  lead_nmi_next;
-  logic      [IRQ_W-1:0] trail_irq_next;
-  logic                  trail_nmi_next;
+  logic                 nmi_edge;
+  nmi_cnt_t             nmi_count_next;
+  logic                 trail_latch_next;
+  logic                 trail_nmi_taken;
+  logic                 wake_window;
+  logic                 nearly_full;
+  logic                 lead_masked;
+  logic     [IRQ_W-1:0] lead_irq_next;
+  logic                 lead_nmi_next;
+  logic     [IRQ_W-1:0] trail_irq_next;
+  logic                 trail_nmi_next;
+  logic                 nmi_taken;
 
   assign nmi_edge = nmi_sync && !nmi_prev_q;
-  assign trail_nmi_clear =
-      (trail_rec.valid[0] && trail_rec.rec[0].kind == KIND_TRAP &&
-       trail_rec.rec[0].trap_kind == TRAP_NMI) ||
-      (trail_rec.valid[1] && trail_rec.rec[1].kind == KIND_TRAP &&
-       trail_rec.rec[1].trap_kind == TRAP_NMI);
 
-  assign lead_latch_next = nmi_edge || nmi_dropped || (lead_latch_q && !nmi_clear);
-  assign trail_latch_next = !lockstep && (nmi_edge || (trail_latch_q && !trail_nmi_clear));
+  // In a replay the lead takes only delivered NMIs, which were owed before
+  assign nmi_taken = !replay_q &&
+      ((lead_rec.peek_valid[0] && lead_rec.peek_rec[0].kind == KIND_TRAP &&
+        lead_rec.peek_rec[0].trap_kind == TRAP_NMI) ||
+       (lead_rec.peek_valid[1] && lead_rec.peek_rec[1].kind == KIND_TRAP &&
+        lead_rec.peek_rec[1].trap_kind == TRAP_NMI));
+  assign trail_nmi_taken =
+      (trail_rec.peek_valid[0] && trail_rec.peek_rec[0].kind == KIND_TRAP &&
+       trail_rec.peek_rec[0].trap_kind == TRAP_NMI) ||
+      (trail_rec.peek_valid[1] && trail_rec.peek_rec[1].kind == KIND_TRAP &&
+       trail_rec.peek_rec[1].trap_kind == TRAP_NMI);
+
+  // Edges merge into a pending NMI. NMIs dropped at the end of a replay were taken before
+  // the rollback and are owed again on top of it.
+  always_comb begin
+    logic [NMI_CNT_W:0] total;
+    total = {1'b0, nmi_count_q} + {1'b0, nmi_dropped};
+    if (nmi_taken && total != '0) total = total - 1'b1;
+    if (total > (NMI_CNT_W + 1)'(NMI_CNT_MAX)) nmi_count_next = nmi_cnt_t'(NMI_CNT_MAX);
+    else nmi_count_next = nmi_cnt_t'(total);
+    if (nmi_edge && nmi_count_next == '0) nmi_count_next = nmi_cnt_t'(1);
+  end
+
+  assign trail_latch_next = !lockstep && (nmi_edge || (trail_latch_q && !trail_nmi_taken));
 
   // A lead that sleeps after a WFI and has already seen a line may wake at any time. Its
   // lines are not masked for a nearly full log until its next record, because a line
   // that drops before that boundary would let the trailing core trap where the lead did
   // not. The WFI adds exactly one entry either way, and the log has room for it.
   assign wake_window = walk_wfi && ((walk_sleep | lead_irq_q) != '0 || lead_nmi_q);
-  assign nearly_full = (tail_next - head_next) >= ptr_t'(EVT_MASK_AT);
-  assign lead_masked = halting || replay_next || (rcv.replay && !rcv.replay_end) ||
+  // The frees are known early, so they move the threshold rather than the late count
+  assign nearly_full = count_after >=
+      ptr_t'(EVT_MASK_AT) + ptr_t'(free_first) + ptr_t'(free_second);
+  assign lead_masked = halting || walk_replay || (rcv.replay && !rcv.replay_end) ||
                        (nearly_full && !wake_window);
-  assign trail_kind_next = log_next[slot_of(tptr_next)].kind;
-  assign trail_lines_next = log_next[slot_of(tptr_next)].lines;
 
   always_comb begin
     if (!lockstep) begin
       lead_irq_next  = live_lines;
-      lead_nmi_next  = lead_latch_next;
+      lead_nmi_next  = nmi_count_next != '0;
       trail_irq_next = live_lines;
       trail_nmi_next = trail_latch_next;
     end else begin
       lead_irq_next  = lead_masked ? '0 : live_lines;
-      lead_nmi_next  = lead_latch_next && !lead_masked;
+      lead_nmi_next  = nmi_count_next != '0 && !lead_masked;
       trail_irq_next = '0;
       trail_nmi_next = 1'b0;
-      if (lstep_next != STEP_HOLD && !rcv.flush) begin
-        if (lead_kind_next == EVT_NMI) lead_nmi_next = 1'b1;
-        else lead_irq_next = lead_irq_next | lead_lines_next;
+      if (lstep_next == STEP_OPEN && !rcv.flush) begin
+        if (lead_next_kind == EVT_NMI) lead_nmi_next = 1'b1;
+        else lead_irq_next = lead_irq_next | lead_next_lines;
       end
-      if (tstep_next != STEP_HOLD && !rcv.flush) begin
-        if (trail_kind_next == EVT_NMI) trail_nmi_next = 1'b1;
-        else trail_irq_next = trail_lines_next;
+      if (tstep_next == STEP_OPEN && !rcv.flush) begin
+        if (trail_next_kind == EVT_NMI) trail_nmi_next = 1'b1;
+        else trail_irq_next = trail_next_lines;
       end
     end
   end
@@ -510,6 +614,7 @@ module hlsc_irq_sync
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < EVT_DEPTH; i++) log_q[i] <= '0;
+      for (int k = 0; k < WINDOW; k++) window_q[k] <= '0;
       head_q            <= '0;
       tptr_q            <= '0;
       mptr_q            <= '0;
@@ -523,10 +628,11 @@ module hlsc_irq_sync
       wfi_seq_q         <= '0;
       sleep_q           <= '0;
       nmi_prev_q        <= 1'b0;
-      lead_latch_q      <= 1'b0;
+      nmi_count_q       <= '0;
       trail_latch_q     <= 1'b0;
       lead_irq_q        <= '0;
       lead_irq_prev_q   <= '0;
+      last_prev_q       <= '1;
       lead_nmi_q        <= 1'b0;
       trail_irq_q       <= '0;
       trail_nmi_q       <= 1'b0;
@@ -539,16 +645,17 @@ module hlsc_irq_sync
     end else begin
       log_q             <= log_next;
       nmi_prev_q        <= nmi_sync;
-      lead_latch_q      <= lead_latch_next;
+      nmi_count_q       <= nmi_count_next;
       lead_irq_q        <= lead_irq_next;
       lead_irq_prev_q   <= lead_irq_q;
+      last_prev_q       <= lead_rec.last_seq;
       lead_nmi_q        <= lead_nmi_next;
       trail_irq_q       <= trail_irq_next;
       trail_nmi_q       <= trail_nmi_next;
       trail_fence_en_q  <= lockstep || halting || rcv.drain;
       trail_fence_seq_q <= fence_next;
       miss_q            <= miss;
-      left_q            <= replay_next && mptr_next != tail_next;
+      left_q            <= walk_replay && left_after;
       evt_valid_q       <= append_count != '0;
       if (append_count != '0) evt_q <= append_evt[append_count[1]];
 
@@ -561,6 +668,7 @@ module hlsc_irq_sync
           rptr_q    <= head_q;
           replay_q  <= 1'b1;
           end_seq_q <= lead_rec.last_seq;
+          for (int k = 0; k < WINDOW; k++) window_q[k] <= log_q[slot_of(head_q+ptr_t'(k))];
         end else begin
           head_q   <= tail_q;
           tptr_q   <= tail_q;
@@ -579,13 +687,14 @@ module hlsc_irq_sync
         tptr_q        <= tptr_next;
         mptr_q        <= mptr_next;
         rptr_q        <= rptr_next;
-        replay_q      <= replay_next;
+        replay_q      <= walk_replay;
         tstep_q       <= tstep_next;
         lstep_q       <= lstep_next;
         wfi_q         <= walk_wfi;
         wfi_seq_q     <= walk_wfi_seq;
         sleep_q       <= walk_wfi ? walk_sleep : '0;
         trail_latch_q <= trail_latch_next;
+        for (int k = 0; k < WINDOW; k++) window_q[k] <= window_next[k];
       end
     end
   end

@@ -31,6 +31,8 @@ module hlsc_recovery
   localparam int unsigned LOAD_CNT_W = $clog2(LOAD_CYCLES);
   localparam int unsigned HALT_CNT_W = $clog2(HALT_TIMEOUT);
   localparam int unsigned RB_CNT_W = 16;
+  localparam int unsigned REPLAY_BOUND = 64;  // records past E, or cycles held at an event
+  localparam int unsigned HELD_CNT_W = $clog2(REPLAY_BOUND);
 
   typedef enum logic [3:0] {
     ST_IDLE   = 4'd0,
@@ -55,6 +57,9 @@ module hlsc_recovery
   logic                    timed_out_q;
   logic                    safe_flushed_q;
   logic   [     SEQ_W-1:0] end_seq_q;  // lead_last at the halt
+  logic   [     SEQ_W-1:0] far_seq_q;  // E + REPLAY_BOUND
+  logic   [HELD_CNT_W-1:0] held_cnt_q;  // replay cycles held at an event without progress
+  logic                    evt_fence_q;  // the lead fence comes from a logged event alone
   logic   [  RB_CNT_W-1:0] rb_count_q;
 
   logic                    both_halted;
@@ -63,6 +68,9 @@ module hlsc_recovery
   logic                    rollback_req;
   logic                    drained;
   logic                    replay_early;
+  logic                    replay_far;
+  logic                    replay_held;
+  logic                    replay_stuck;
   logic                    replay_done;
   logic                    reads_retired;
   logic   [           7:0] loads_q;  // lead load-class records since reset or the last flush
@@ -85,7 +93,6 @@ module hlsc_recovery
       2'(lead_rec.valid[1] && (lead_rec.rec[1].kind == KIND_LOAD || lead_rec.rec[1].laf));
   assign reads_retired = ctl.port_reads == loads_q;
 
-  assign replay_early = rcv.rp_miss_read || rcv.rp_miss_evt;
   assign replay_done = seq_at_or_before(
       end_seq_q, lead_rec.last_seq
   ) && !rcv.rp_left_read && !rcv.rp_left_evt;
@@ -213,6 +220,17 @@ module hlsc_recovery
   logic                                    fault_valid_q;
   fault_src_e                              fault_src_q;
 
+  // REPLAY PROGRESS
+  // A lead whose fence is set by a logged event alone, that has no read open and retires
+  // nothing, is held at that event.
+  assign replay_far = seq_at_or_before(
+      far_seq_q, lead_rec.last_seq
+  ) && (rcv.rp_left_read || rcv.rp_left_evt);
+  assign replay_held = state_q == ST_REPLAY && evt_fence_q &&
+                       lead_rec.peek_valid == '0 && reads_retired;
+  assign replay_stuck = replay_held && held_cnt_q == HELD_CNT_W'(REPLAY_BOUND - 1);
+  assign replay_early = rcv.rp_miss_read || rcv.rp_miss_evt || replay_far || replay_stuck;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= ST_IDLE;
@@ -223,6 +241,9 @@ module hlsc_recovery
       timed_out_q    <= 1'b0;
       safe_flushed_q <= 1'b0;
       end_seq_q      <= '0;
+      far_seq_q      <= '0;
+      held_cnt_q     <= '0;
+      evt_fence_q    <= 1'b0;
       rb_count_q     <= '0;
       loads_q        <= '0;
       halt_req_q     <= 1'b0;
@@ -269,7 +290,13 @@ module hlsc_recovery
       if (flush_q) loads_q <= 8'(loads_now);
       else loads_q <= loads_q + 8'(loads_now);
 
-      if (state_q == ST_HALT && state_next == ST_FLUSH) end_seq_q <= lead_rec.last_seq;
+      if (state_q == ST_HALT && state_next == ST_FLUSH) begin
+        end_seq_q <= lead_rec.last_seq;
+        far_seq_q <= lead_rec.last_seq + SEQ_W'(REPLAY_BOUND);
+      end
+
+      if (replay_held) held_cnt_q <= held_cnt_q + 1'b1;
+      else held_cnt_q <= '0;
 
       // The rollback time counts from the fault, one cycle before the decision
       if (fm.rollback && !busy_q && !pending_q && state_q != ST_SAFE) begin
@@ -279,8 +306,9 @@ module hlsc_recovery
       end
 
       // Lead fence and halt
-      halt_req_q <= halting_next;
-      fence_en_q <= closing_next || fence.evt_hold;
+      halt_req_q  <= halting_next;
+      fence_en_q  <= closing_next || fence.evt_hold;
+      evt_fence_q <= fence.evt_hold && !closing_next;
       if (closing_next) fence_seq_q <= lead_rec.peek_last_seq;
       else fence_seq_q <= fence.evt_seq;
 

@@ -202,4 +202,13 @@ module hlsc_trace_in
   assign rec.last_seq      = last_seq_q;
   assign rec.peek_last_seq = peek_seq;
 
+  // COMMIT PORT VIEW
+  always_comb begin
+    rec.peek_valid      = take;
+    rec.peek_rec[0]     = take_rec[0];
+    rec.peek_rec[0].seq = base_seq;
+    rec.peek_rec[1]     = take_rec[1];
+    rec.peek_rec[1].seq = base_second;
+  end
+
 endmodule

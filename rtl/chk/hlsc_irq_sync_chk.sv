@@ -1,8 +1,9 @@
-// Assertions on the event log pointers, the three-step delivery and the trailing fence.
+// Assertions on the event log pointers, the event delivery, the NMI count and the trailing fence.
 module hlsc_irq_sync_chk
   import hlsc_pkg::*;
 #(
-    parameter int unsigned PTR_W = EVT_PTR_W + 1
+    parameter int unsigned PTR_W  = EVT_PTR_W + 1,
+    parameter int unsigned WINDOW = 3
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -19,7 +20,12 @@ module hlsc_irq_sync_chk
     input logic      [      1:0] lead_valid,
     input hlsc_rec_t [      1:0] lead_rec,
     input logic      [SEQ_W-1:0] lead_last,
+    input logic      [      1:0] lead_peek_valid,
+    input hlsc_rec_t [      1:0] lead_peek_rec,
+    input logic      [SEQ_W-1:0] lead_peek,
     input logic      [SEQ_W-1:0] trail_peek,
+    input logic                  trail_first_valid,
+    input logic      [SEQ_W-1:0] trail_first_seq,
     input logic                  evt_hold,
     input logic      [SEQ_W-1:0] evt_seq,
     input logic                  evt_valid,
@@ -29,25 +35,34 @@ module hlsc_irq_sync_chk
     input logic                  trail_nmi,
     input logic                  trail_fence_en,
     input logic      [SEQ_W-1:0] trail_fence_seq,
-    input hlsc_evt_t             log_q          [EVT_DEPTH],
+    input hlsc_evt_t             log_q            [EVT_DEPTH],
+    input hlsc_evt_t             window_q         [   WINDOW],
     input logic      [PTR_W-1:0] head_q,
     input logic      [PTR_W-1:0] tptr_q,
     input logic      [PTR_W-1:0] mptr_q,
     input logic      [PTR_W-1:0] rptr_q,
     input logic      [PTR_W-1:0] tail_q,
     input logic                  replay_q,
-    input logic      [      1:0] tstep_q,
-    input logic      [      1:0] lstep_q,
+    input logic                  wfi_q,
+    input logic                  tstep_q,
+    input logic                  lstep_q,
     input logic                  overflow,
+    input logic                  dropping,
     input logic                  nmi_edge,
-    input logic                  nmi_clear,
-    input logic                  nmi_dropped,
-    input logic                  lead_latch_q
+    input logic                  nmi_taken,
+    input logic      [      1:0] nmi_dropped,
+    input logic      [      1:0] nmi_count_q
 );
 
-  localparam logic [1:0] STEP_HOLD = 2'd0;
-  localparam logic [1:0] STEP_LINE = 2'd1;
-  localparam logic [1:0] STEP_OPEN = 2'd2;
+  localparam logic STEP_HOLD = 1'b0;
+  localparam logic STEP_OPEN = 1'b1;
+
+  // Only the kind fields of a record matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic takes_event(input hlsc_rec_t r);
+    return r.kind == KIND_TRAP && r.trap_kind inside {TRAP_IRQ, TRAP_NMI};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                  lockstep;
   logic                  halting;
@@ -60,18 +75,44 @@ module hlsc_irq_sync_chk
   logic      [SEQ_W-1:0] expect_seq;
   logic      [SEQ_W-1:0] trail_hold;
   logic      [SEQ_W-1:0] lead_hold;
+  logic      [SEQ_W-1:0] fence_rule;
+  logic                  lead_nmi_trap;
 
-  assign lockstep   = mode != MODE_SPLIT;
-  assign halting    = busy || safe;
-  assign count      = tail_q - head_q;
+  assign lockstep = mode != MODE_SPLIT;
+  assign halting = busy || safe;
+  assign count = tail_q - head_q;
   assign trail_dist = tptr_q - head_q;
   assign match_dist = mptr_q - head_q;
-  assign lead_dist  = rptr_q - head_q;
-  assign trail_evt  = log_q[tptr_q[EVT_PTR_W-1:0]];
-  assign lead_evt   = log_q[rptr_q[EVT_PTR_W-1:0]];
+  assign lead_dist = rptr_q - head_q;
+  assign trail_evt = log_q[tptr_q[EVT_PTR_W-1:0]];
+  assign lead_evt = log_q[rptr_q[EVT_PTR_W-1:0]];
   assign expect_seq = log_q[mptr_q[EVT_PTR_W-1:0]].seq;
   assign trail_hold = trail_evt.seq + SEQ_W'(tstep_q == STEP_OPEN);
-  assign lead_hold  = lead_evt.seq + SEQ_W'(lstep_q == STEP_OPEN);
+  assign lead_hold = lead_evt.seq + SEQ_W'(lstep_q == STEP_OPEN);
+
+  // The fences table: the earlier of lead_last and the hold point of the oldest event that
+  // the trailing core has not taken. That is the entry at tptr_q, or when the trailing core
+  // has taken every entry, the first event of the records on lead_rec, which the log takes
+  // at the end of this cycle.
+  logic             fresh_first;
+  logic             fresh_second;
+  logic             oldest_valid;
+  logic [SEQ_W-1:0] oldest_hold;
+
+  assign fresh_first = lead_valid[0] && (wfi_q || takes_event(lead_rec[0]));
+  assign fresh_second = lead_valid[1] && (lead_rec[0].kind == KIND_WFI || takes_event(lead_rec[1]));
+  assign oldest_valid = tptr_q != tail_q || fresh_first || fresh_second;
+  assign oldest_hold = tptr_q != tail_q ? trail_hold :
+      fresh_first ? lead_rec[0].seq - 1'b1 : lead_rec[0].seq;
+  assign fence_rule = (oldest_valid && seq_before(
+      oldest_hold, lead_last
+  )) ? oldest_hold : lead_last;
+
+  assign lead_nmi_trap =
+      (lead_peek_valid[0] && lead_peek_rec[0].kind == KIND_TRAP &&
+       lead_peek_rec[0].trap_kind == TRAP_NMI) ||
+      (lead_peek_valid[1] && lead_peek_rec[1].kind == KIND_TRAP &&
+       lead_peek_rec[1].trap_kind == TRAP_NMI);
 
   function automatic logic [IRQ_W-1:0] cause_line(input logic [4:0] code);
     logic [IRQ_W-1:0] line;
@@ -105,25 +146,27 @@ module hlsc_irq_sync_chk
       flush && !discard && lockstep |-> head_q == tail_q);
 
   a_no_record_at_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> lead_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |-> lead_valid == '0 && lead_peek_valid == '0);
+
+  // The flops in front of the match must hold the entries at the match pointer
+  for (genvar k = 0; k < WINDOW; k++) begin : g_window
+    a_window_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        replay_q && (mptr_q + PTR_W'(k)) != tail_q |->
+        window_q[k] == log_q[mptr_q[EVT_PTR_W-1:0] + EVT_PTR_W'(k)]);
+  end
 
   // TRAILING DELIVERY
   a_trail_line_only_in_delivery :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       lockstep
-  ) && (trail_irq != '0 || trail_nmi) |-> tstep_q != STEP_HOLD);
+  ) && (trail_irq != '0 || trail_nmi) |-> tstep_q == STEP_OPEN);
 
-  a_trail_open_after_line :
-  assert property (@(posedge clk) disable iff (!rst_n) tstep_q == STEP_OPEN && !$past(
-      flush
+  a_trail_open_at_s :
+  assert property (@(posedge clk) disable iff (!rst_n) tstep_q == STEP_OPEN && $past(
+      tstep_q == STEP_HOLD && !flush
   ) |-> $past(
-      tstep_q
-  ) != STEP_HOLD);
-
-  a_trail_line_at_s :
-  assert property (@(posedge clk) disable iff (!rst_n) tstep_q == STEP_LINE && $past(
-      tstep_q
-  ) != STEP_LINE |-> $past(
       trail_peek
   ) == trail_evt.seq);
 
@@ -138,37 +181,39 @@ module hlsc_irq_sync_chk
       trail_evt.seq
   ) + 1'b1);
 
+  // A core in the open step retires S + 1 first
+  a_trail_open_admits_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tstep_q == STEP_OPEN && trail_first_valid |-> trail_first_seq == trail_evt.seq + 1'b1);
+
   a_trail_only_taken_events :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tstep_q != STEP_HOLD |-> trail_dist < match_dist);
+      tstep_q == STEP_OPEN |-> trail_dist < match_dist);
 
   a_trail_lines_of_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       lockstep
-  ) && tstep_q != STEP_HOLD |-> (trail_evt.kind == EVT_NMI) ?
+  ) && tstep_q == STEP_OPEN |-> (trail_evt.kind == EVT_NMI) ?
       (trail_nmi && trail_irq == '0) : (!trail_nmi && trail_irq == trail_evt.lines));
 
-  // TRAILING FENCE
-  a_trail_fence_before_event :
-  assert property (@(posedge clk) disable iff (!rst_n) lockstep && !$past(
-      halting
-  ) && !$past(
-      flush
-  ) && !$past(
-      !lockstep
-  ) && tptr_q != tail_q |-> trail_fence_en && seq_at_or_before(
-      trail_fence_seq, trail_hold
-  ));
+  // The line and the fence at S + 1 come in the same cycle
+  a_trail_open_with_line :
+  assert property (@(posedge clk) disable iff (!rst_n) lockstep && tstep_q == STEP_OPEN && $past(
+      lockstep && !halting && !flush
+  ) |-> trail_fence_en && trail_fence_seq == trail_evt.seq + 1'b1);
 
-  a_trail_fence_behind_lead :
-  assert property (@(posedge clk) disable iff (!rst_n) lockstep && !$past(
-      halting
-  ) && !$past(
-      flush
-  ) && !$past(
-      !lockstep
+  // TRAILING FENCE
+  a_trail_fence_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) lockstep && $past(
+      lockstep && !halting && !flush && !dropping
+  ) |-> trail_fence_en && trail_fence_seq == fence_rule);
+
+  // After a replay drops entries the fence may still hold at one of them for a cycle
+  a_trail_fence_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) lockstep && $past(
+      lockstep && !halting && !flush && dropping
   ) |-> trail_fence_en && seq_at_or_before(
-      trail_fence_seq, lead_last
+      trail_fence_seq, fence_rule
   ));
 
   a_trail_fence_closed_in_halt :
@@ -183,27 +228,23 @@ module hlsc_irq_sync_chk
       !lockstep && !halting && !drain
   ) |-> !trail_fence_en);
 
-  // A line or the NMI must be presented in the cycle the lead takes it, which is what
-  // lets the fence follow the lead port in quiet cycles.
+  // A line or the NMI must be presented in the cycle the lead takes it, because the core
+  // decides from its inputs of that cycle.
   for (genvar s = 0; s < 2; s++) begin : g_slot
     a_lead_trap_needs_line :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lockstep && lead_valid[s] && lead_rec[s].kind == KIND_TRAP &&
-        lead_rec[s].trap_kind == TRAP_IRQ |->
-        ($past(
-        lead_irq
-    ) & cause_line(
-        lead_rec[s].val[4:0]
+        lockstep && lead_peek_valid[s] && lead_peek_rec[s].kind == KIND_TRAP &&
+        lead_peek_rec[s].trap_kind == TRAP_IRQ |->
+        (lead_irq & cause_line(
+        lead_peek_rec[s].val[4:0]
     )) == cause_line(
-        lead_rec[s].val[4:0]
+        lead_peek_rec[s].val[4:0]
     ));
 
     a_lead_nmi_needs_nmi :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lockstep && lead_valid[s] && lead_rec[s].kind == KIND_TRAP &&
-        lead_rec[s].trap_kind == TRAP_NMI |-> $past(
-        lead_nmi
-    ));
+        lockstep && lead_peek_valid[s] && lead_peek_rec[s].kind == KIND_TRAP &&
+        lead_peek_rec[s].trap_kind == TRAP_NMI |-> lead_nmi);
 
     a_replay_lead_fenced :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,20 +260,24 @@ module hlsc_irq_sync_chk
       replay && !replay_end
   ) && !$past(
       flush
-  ) |-> (lead_irq == '0 && !lead_nmi) || lstep_q != STEP_HOLD);
+  ) |-> (lead_irq == '0 && !lead_nmi) || lstep_q == STEP_OPEN);
 
   a_lead_lines_of_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       lockstep
-  ) && lstep_q != STEP_HOLD |-> (lead_evt.kind == EVT_NMI) ?
+  ) && lstep_q == STEP_OPEN |-> (lead_evt.kind == EVT_NMI) ?
       lead_nmi : ((lead_irq & lead_evt.lines) == lead_evt.lines));
 
-  a_lead_open_after_line :
-  assert property (@(posedge clk) disable iff (!rst_n) lstep_q == STEP_OPEN && !$past(
-      flush
+  a_lead_open_admits_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lstep_q == STEP_OPEN && lead_peek_valid[0] |-> lead_peek_rec[0].seq == lead_evt.seq + 1'b1);
+
+  a_lead_open_at_s :
+  assert property (@(posedge clk) disable iff (!rst_n) lstep_q == STEP_OPEN && $past(
+      lstep_q == STEP_HOLD && !flush
   ) |-> $past(
-      lstep_q
-  ) != STEP_HOLD);
+      lead_peek
+  ) == lead_evt.seq);
 
   a_evt_hold_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n) evt_hold |-> replay_q);
@@ -253,16 +298,39 @@ module hlsc_irq_sync_chk
   a_left_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n) rp_left_evt |-> replay_q);
 
-  // NMI LATCH
-  a_nmi_latch_set :
-  assert property (@(posedge clk) disable iff (!rst_n) nmi_edge || nmi_dropped |=> lead_latch_q);
+  // NMI COUNT
+  a_nmi_edge_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) nmi_edge |=> nmi_count_q != '0);
 
-  a_nmi_latch_clear :
+  a_nmi_dropped_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nmi_clear && !nmi_edge && !nmi_dropped |=> !lead_latch_q);
+      nmi_dropped != '0 && !nmi_taken |=> nmi_count_q != '0 &&
+      nmi_count_q >= $past(
+      nmi_dropped
+  ) && nmi_count_q >= $past(
+      nmi_count_q
+  ));
 
-  a_nmi_latch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) lead_latch_q && !nmi_clear |=> lead_latch_q);
+  a_nmi_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nmi_taken && nmi_dropped == '0 && !nmi_edge |=> nmi_count_q == $past(
+      nmi_count_q
+  ) - 1'b1);
+
+  a_nmi_kept_in_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_q |-> !nmi_taken);
+
+  // A lead that takes its last owed NMI sees lead_nmi low from the next cycle
+  a_nmi_low_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep && lead_nmi_trap && !replay_q && nmi_count_q == 2'd1 && !nmi_edge &&
+      nmi_dropped == '0 |=> !lead_nmi);
+
+  a_nmi_count_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !nmi_taken && nmi_dropped == '0 |=> nmi_count_q >= $past(
+      nmi_count_q
+  ));
 
   // SPLIT MODE
   a_split_no_event :

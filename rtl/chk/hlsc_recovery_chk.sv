@@ -16,11 +16,19 @@ module hlsc_recovery_chk
     input logic                                  safe,
     input logic                                  rp_miss_read,
     input logic                                  rp_miss_evt,
+    input logic                                  rp_left_read,
+    input logic                                  rp_left_evt,
     input logic                                  shim_full,
     input logic                                  sb_full,
     input logic                                  evt_hold,
     input logic        [SEQ_W-1:0]               evt_seq,
     input logic        [SEQ_W-1:0]               lead_peek,
+    input logic        [SEQ_W-1:0]               lead_last,
+    input logic        [      1:0]               lead_peek_valid,
+    input logic        [      7:0]               port_reads,
+    input logic        [      7:0]               loads_q,
+    input logic                                  replay_far,
+    input logic                                  replay_stuck,
     input logic                                  resync_ack,
     input logic                                  rb_active,
     input logic                                  rs_active,
@@ -39,14 +47,37 @@ module hlsc_recovery_chk
     input logic                                  timed_out_q
 );
 
-  logic       both_halted;
-  logic [6:0] halt_age;  // cycles since the halt request rose, saturating
+  localparam int unsigned REPLAY_BOUND = 64;
+
+  logic             both_halted;
+  logic [      6:0] halt_age;  // cycles since the halt request rose, saturating
+  logic [SEQ_W-1:0] flush_last;  // lead_last at the last flush
+  logic [      7:0] reads_ahead;  // accepted lead reads whose records have not retired
+  logic             replay_early;
+  logic             evt_fence;  // the lead fence of this cycle was asked for by an event alone
+  logic             held;
 
   assign both_halted = lead_halted && trail_halted;
+  assign reads_ahead = port_reads - loads_q;
+  assign replay_early = rp_miss_read || rp_miss_evt || replay_far || replay_stuck;
+
+  // The lead fence comes from a logged event, the lead retires nothing and has no read open
+  assign held = replay && !replay_end && lead_fence_en && !lead_halt_req && evt_fence &&
+      lead_peek_valid == '0 && port_reads == loads_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !lead_halt_req) halt_age <= '0;
     else if (halt_age != '1) halt_age <= halt_age + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_last <= '0;
+      evt_fence  <= 1'b0;
+    end else begin
+      if (flush) flush_last <= lead_last;
+      evt_fence <= evt_hold && !shim_full && !sb_full;
+    end
   end
 
   // HALT HANDSHAKE
@@ -171,15 +202,33 @@ module hlsc_recovery_chk
 
   a_replay_fault_at_early_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fault_valid && fault_info.src == FSRC_REPLAY |->
-      replay_end && $past(
-      rp_miss_read || rp_miss_evt
+      fault_valid && fault_info.src == FSRC_REPLAY |-> replay_end && $past(
+      replay_early
   ));
 
+  // Early ends do not depend on the mode
   a_early_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      replay && !replay_end && !fm_safe && !fm_rollback && (rp_miss_read || rp_miss_evt) |=>
-      replay_end);
+      replay && !replay_end && !fm_safe && !fm_rollback && replay_early |=> replay_end);
+
+  a_replay_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay && !replay_end && (rp_left_read || rp_left_evt) &&
+      seq_at_or_before(
+      flush_last + SEQ_W'(REPLAY_BOUND), lead_last
+  ) |-> replay_far);
+
+  a_replay_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held [* REPLAY_BOUND] |-> replay_stuck);
+
+  a_replay_stuck_held :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_stuck |-> held);
+
+  // COUNTERS
+  // Both counts restart at every flush, so the lead never has more than RD_OUTST reads
+  // accepted whose records have not retired
+  a_reads_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_ahead <= 8'(RD_OUTST));
 
   // STATUS AND COMMANDS
   a_busy_not_drain :

@@ -14,5 +14,7 @@ bind hlsc_trace_in hlsc_trace_in_chk #(
     .rec_valid    (rec.valid),
     .rec          (rec.rec),
     .last_seq     (rec.last_seq),
-    .peek_last_seq(rec.peek_last_seq)
+    .peek_last_seq(rec.peek_last_seq),
+    .peek_valid   (rec.peek_valid),
+    .peek_rec     (rec.peek_rec)
 );

@@ -16,7 +16,9 @@ module hlsc_trace_in_chk
     input logic      [      1:0]           rec_valid,
     input hlsc_rec_t [      1:0]           rec,
     input logic      [SEQ_W-1:0]           last_seq,
-    input logic      [SEQ_W-1:0]           peek_last_seq
+    input logic      [SEQ_W-1:0]           peek_last_seq,
+    input logic      [      1:0]           peek_valid,
+    input hlsc_rec_t [      1:0]           peek_rec
 );
 
   localparam logic [6:0] OPCODE_LOAD = 7'b0000011;
@@ -92,6 +94,33 @@ module hlsc_trace_in_chk
   a_peek_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmt_valid == '0 && !seq_load |-> peek_last_seq == last_seq);
+
+  // COMMIT PORT VIEW
+  function automatic hlsc_rec_t unstamped(input hlsc_rec_t r);
+    hlsc_rec_t u;
+    u    = r;
+    u.ts = '0;
+    return u;
+  endfunction
+
+  a_peek_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) out_known |-> rec_valid == $past(
+      peek_valid
+  ));
+
+  a_peek_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peek_valid[1] ? peek_last_seq == peek_rec[1].seq :
+      peek_valid[0] ? peek_last_seq == peek_rec[0].seq : peek_last_seq == last_seq || seq_load);
+
+  for (genvar i = 0; i < 2; i++) begin : g_peek
+    a_peek_rec :
+    assert property (@(posedge clk) disable iff (!rst_n) out_known && rec_valid[i] |-> unstamped(
+        rec[i]
+    ) == $past(
+        unstamped(peek_rec[i])
+    ));
+  end
 
   // PACKING
   for (genvar i = 0; i < 2; i++) begin : g_rec

@@ -65,6 +65,7 @@ package irq_sync_tb_pkg;
     bit    sleeping;
     int    wfi_period;     // one WFI every so many numbers of ordinary code, 0 for none
     int    exc_period;
+    int    handler_min;
     int    handler_max;
     bit    masked[int];    // numbers at which the program keeps interrupts disabled
     bit    inserted[int];  // numbers at which the program holds an extra WFI
@@ -73,6 +74,7 @@ package irq_sync_tb_pkg;
       this.name   = name;
       wfi_period  = 41;
       exc_period  = 97;
+      handler_min = 2;
       handler_max = 6;
       reset();
     endfunction
@@ -97,7 +99,7 @@ package irq_sync_tb_pkg;
     endfunction
 
     function void push_frame(logic [SEQ_W-1:0] n, int salt);
-      arch.left[arch.frames] = 2 + int'(mix(n, salt) % handler_max);
+      arch.left[arch.frames] = handler_min + int'(mix(n, salt) % handler_max);
       arch.frames++;
     endfunction
 

@@ -7,11 +7,9 @@ here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 build=${1:?usage: run.sh BUILD_DIR}
 sim_run=${SIM_RUN:-$root/tools/sim.sh}
-files=dv/unit/irq_sync/files.f
-top=tb_irq_sync
 
-# name, seed and plusargs of each run
-runs=(
+# name, seed and plusargs of each run of the synchronizer bench
+sync_runs=(
   "base_1        1  +cycles=20000"
   "base_2        2  +cycles=20000"
   "lat8_stall    3  +cycles=20000 +lat=8 +stall=50"
@@ -24,6 +22,19 @@ runs=(
   "fast_trail   11  +cycles=20000 +stall=0 +lead_stall=40"
   "diverge_nmi  12  +cycles=30000 +diverge +rollback=300 +nmi=200"
   "wrap         10  +cycles=20000 +wrap +rollback=800"
+  "lag8         13  +cycles=20000 +lat=8 +trail_lag=6 +cutoff +rollback=0"
+  "lag16        14  +cycles=20000 +lat=16 +trail_lag=14 +cutoff +rollback=0 +line_idle=100"
+  "nmi_replay   21  +cycles=1000 +case=nmi_replay +nmi=0 +line_idle=0 +rollback=0 +stall=0"
+  "nmi_drop     22  +cycles=1000 +case=nmi_drop +nmi=0 +line_idle=0 +rollback=0 +stall=0"
+)
+
+# directed cases of the replay bench, with the recovery sequencer
+replay_runs=(
+  "far            1  +case=far"
+  "far_detect     1  +case=far_detect"
+  "asleep         1  +case=asleep"
+  "asleep_detect  1  +case=asleep_detect"
+  "slow_read      1  +case=slow_read"
 )
 
 mkdir -p "$build"
@@ -43,31 +54,42 @@ judge() {
   fi
 }
 
-# PROJECT SIMULATOR
-mkdir -p "$build/sim"
-for entry in "${runs[@]}"; do
-  read -r name seed args <<< "$entry"
-  log=$build/sim/$name.log
-  # shellcheck disable=SC2086
-  bash "$sim_run" "$build/sim/work_$name" "$files" "$top" "$seed" "+seed=$seed" $args > "$log" 2>&1
-  judge "simulator $name" "$log" $?
-done
+# bench TOP FILELIST RUN...
+bench() {
+  local top=$1 files=$2
+  shift 2
+  local entry name seed args log
 
-# VERILATOR
-if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$(nproc)" \
-  --top-module "$top" -f "$files" -Mdir "$build/verilator" -o sim \
-  > "$build/verilator_build.log" 2>&1; then
-  for entry in "${runs[@]}"; do
+  # PROJECT SIMULATOR
+  mkdir -p "$build/sim"
+  for entry in "$@"; do
     read -r name seed args <<< "$entry"
-    log=$build/verilator/$name.log
+    log=$build/sim/${top}_$name.log
     # shellcheck disable=SC2086
-    "$build/verilator/sim" "+verilator+seed+$seed" "+seed=$seed" $args > "$log" 2>&1
-    judge "verilator $name" "$log" $?
+    bash "$sim_run" "$build/sim/work_${top}_$name" "$files" "$top" "$seed" "+seed=$seed" $args \
+      > "$log" 2>&1
+    judge "simulator $top $name" "$log" $?
   done
-else
-  failed=$((failed + 1))
-  echo "FAILED verilator build, see $build/verilator_build.log"
-fi
+
+  # VERILATOR
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$(nproc)" \
+    --top-module "$top" -f "$files" -Mdir "$build/verilator_$top" -o sim \
+    > "$build/verilator_$top.log" 2>&1; then
+    for entry in "$@"; do
+      read -r name seed args <<< "$entry"
+      log=$build/verilator_$top/$name.log
+      # shellcheck disable=SC2086
+      "$build/verilator_$top/sim" "+verilator+seed+$seed" "+seed=$seed" $args > "$log" 2>&1
+      judge "verilator $top $name" "$log" $?
+    done
+  else
+    failed=$((failed + 1))
+    echo "FAILED verilator build of $top, see $build/verilator_$top.log"
+  fi
+}
+
+bench tb_irq_sync dv/unit/irq_sync/files.f "${sync_runs[@]}"
+bench tb_irq_replay dv/unit/irq_sync/files_replay.f "${replay_runs[@]}"
 
 echo "irq_sync: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

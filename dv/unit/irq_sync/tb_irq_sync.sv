@@ -19,6 +19,9 @@ module tb_irq_sync;
   bit          split_phase;  // a resync into split mode and back
   bit          reset_phase;  // a reset in mid-traffic
   bit          wrap_phase;  // numbers jump close to 2^16 early in the run
+  int          trail_lag;  // the trailing core retires each record this many cycles late, -1 off
+  bit          cutoff;  // every trailing record must meet its cut-off of L - 1 cycles
+  string       scenario;  // directed case run before the random traffic
   int unsigned seed;
 
   // CLOCK AND RESET
@@ -164,6 +167,21 @@ module tb_irq_sync;
   int full_cycles;
   int max_lag;
 
+  // Events the trailing core has not taken, and whether the list is complete. It is not
+  // complete from a rollback until the trailing core has passed the records of the replay.
+  hlsc_evt_t trail_todo[$];
+  bit todo_late[$];  // logged while a replay ran, delivered a cycle later
+  bit todo_valid;
+  bit busy_prev;
+  int fence_checks;
+  int open_checks;
+  int tight_events;  // events whose S the trailing core retired exactly L - 2 cycles late
+  int same_cycle_events;
+  longint nmi_rise_cycle;
+  bit nmi_taken_prev;
+  bit nmi_owed_more;  // a directed case owes the lead a further NMI
+  int lead_nmis;
+
   assign cfg_bus.cfg.mode       = mode;
   assign cfg_bus.cfg.latency    = LAT_W'(latency);
   assign cfg_bus.cfg.wr_timeout = '0;
@@ -253,6 +271,13 @@ module tb_irq_sync;
     nmi_prev       = 1'b0;
     wfi_open       = 1'b0;
     expect_evt     = {};
+    trail_todo     = {};
+    todo_late      = {};
+    todo_valid     = 1'b1;
+    busy_prev      = 1'b0;
+    nmi_rise_cycle = -100;
+    nmi_taken_prev = 1'b0;
+    nmi_owed_more  = 1'b0;
     mode           = MODE_ROLLBACK;
     for (int i = 0; i < IRQ_W; i++) begin
       line_since[i] = -1;
@@ -262,10 +287,14 @@ module tb_irq_sync;
     lead_rec.rec            = '0;
     lead_rec.last_seq       = '1;
     lead_rec.peek_last_seq  = '1;
+    lead_rec.peek_valid     = '0;
+    lead_rec.peek_rec       = '0;
     trail_rec.valid         = '0;
     trail_rec.rec           = '0;
     trail_rec.last_seq      = '1;
     trail_rec.peek_last_seq = '1;
+    trail_rec.peek_valid    = '0;
+    trail_rec.peek_rec      = '0;
     verify_bus.valid        = '0;
     verify_bus.rec          = '0;
   endtask
@@ -306,6 +335,10 @@ module tb_irq_sync;
     end
     if (wfi_open) wfi_lines = wfi_lines | lines_prev;
     events_logged += appended.size();
+    foreach (appended[k]) begin
+      trail_todo.push_back(appended[k]);
+      todo_late.push_back(replay);
+    end
     foreach (appended[k]) if (appended[k].kind == EVT_WAKE) wakes_logged++;
     expect_evt = appended;
   endtask
@@ -337,11 +370,19 @@ module tb_irq_sync;
     // Lead lines masked while the log is nearly full, except for a lead that sleeps
     // after a WFI and has seen a line already. The occupancy is read from the design,
     // because the model does not follow verification entry by entry.
-    if (mode != MODE_SPLIT && u_dut.lstep_q == 2'd0 &&
+    if (mode != MODE_SPLIT && u_dut.lstep_q == 1'b0 &&
         4'(u_dut.tail_q - u_dut.head_q) >= 4'(EVT_MASK_AT) &&
         !(wfi_open && ((wfi_lines | lines_prev) != '0 || nmi_prev))) begin
       full_cycles++;
       if (lead_irq != '0 || lead_nmi) fail("lead lines presented with the log nearly full");
+    end
+
+    check_trailing();
+
+    // The lead sees lead_nmi low in the cycle after it takes the last NMI it was owed
+    if (nmi_taken_prev && lead_nmi && !replay && !nmi_dropped && !nmi_owed_more &&
+        cycle > nmi_rise_cycle + 8 && cycle > replay_end_cycle + 4) begin
+      fail("lead_nmi still high in the cycle after the lead took its NMI");
     end
 
     // Split mode
@@ -352,7 +393,7 @@ module tb_irq_sync;
     end
 
     // A dropped NMI is latched again. The latch may still be masked, or already taken.
-    if (nmi_dropped && (lead_nmi || u_dut.lead_latch_q || lead_took_nmi)) nmi_dropped = 1'b0;
+    if (nmi_dropped && (lead_nmi || u_dut.nmi_count_q != '0 || lead_took_nmi)) nmi_dropped = 1'b0;
     if (nmi_dropped && !replay && cycle > replay_end_cycle + 20) begin
       fail("NMI dropped at the end of a replay was not presented again");
       nmi_dropped = 1'b0;
@@ -361,6 +402,77 @@ module tb_irq_sync;
     if (rcv_bus.rp_miss_evt) begin
       miss_seen = 1'b1;
       if (!diverged) fail("replay miss reported although the lead kept to the logged path");
+    end
+  endtask
+
+  // TRAILING FENCE AND DELIVERY
+  // The fence must be the earlier of lead_last and the hold point of the oldest event the
+  // trailing core has not taken. The event at S is driven, and the fence opens to S + 1,
+  // in cycle max(u + 1, e + 2), where u is the cycle the trailing core retired S and e the
+  // cycle the lead record S + 1 appeared on the lead port.
+  task automatic check_trailing();
+    logic [SEQ_W-1:0] expect_fence;
+    logic [IRQ_W-1:0] expect_irq;
+    logic             expect_nmi;
+    logic [SEQ_W-1:0] hold;
+    bit               open;
+    if (mode == MODE_SPLIT || prev_mode == MODE_SPLIT || busy || busy_prev || drain || replay ||
+        !todo_valid) begin
+      return;
+    end
+    expect_fence = lead_last;
+    expect_irq   = '0;
+    expect_nmi   = 1'b0;
+
+    // The records on the lead port in the last cycle hold the fence at the first event they
+    // create, before the log has it
+    for (int k = lead_commit.size() - 1; k >= 0; k--) begin
+      item_t             it;
+      logic  [SEQ_W-1:0] before_it;
+      bit                after_wfi;
+      it        = lead_commit[k];
+      before_it = it.seq - 1'b1;
+      // A WFI before a flush opens no wake, and wfi_open follows that like the design
+      if (k > 0) after_wfi = lead_commit[k-1].kind == KIND_WFI;
+      else after_wfi = wfi_open;
+      if ((it.kind == KIND_TRAP && it.trap_kind != TRAP_EXC) || after_wfi) expect_fence = before_it;
+    end
+
+    if (trail_todo.size() != 0) begin
+      hlsc_evt_t             evt;
+      logic      [SEQ_W-1:0] after;
+      evt = trail_todo[0];
+      after = evt.seq + 1'b1;
+      open = trail_cycle.exists(int'(evt.seq)) && lead_cycle.exists(int'(after)) &&
+          cycle >= trail_cycle[int'(evt.seq)] + 1 &&
+          cycle >= lead_cycle[int'(after)] + (todo_late[0] ? 3 : 2);
+      hold = evt.seq + SEQ_W'(open);
+      if (seq_before(hold, lead_last)) expect_fence = hold;
+      if (open) begin
+        open_checks++;
+        if (evt.kind == EVT_NMI) expect_nmi = 1'b1;
+        else expect_irq = evt.lines;
+      end
+    end
+    fence_checks++;
+    if (!trail_fence_en || trail_fence_seq != expect_fence) begin
+      fail($sformatf(
+           "trailing fence %0b/%0d, expected %0d (lead_last %0d, %0d events to take)",
+           trail_fence_en,
+           trail_fence_seq,
+           expect_fence,
+           lead_last,
+           trail_todo.size()
+           ));
+    end
+    if (trail_irq != expect_irq || trail_nmi != expect_nmi) begin
+      fail($sformatf(
+           "trailing lines %b and NMI %0b, expected %b and %0b",
+           trail_irq,
+           trail_nmi,
+           expect_irq,
+           expect_nmi
+           ));
     end
   endtask
 
@@ -413,7 +525,10 @@ module tb_irq_sync;
         end
       end
       if (change_pending && items[k].seq == change_seq) change_pending = 1'b0;
-      if (items[k].kind == KIND_TRAP && items[k].trap_kind == TRAP_NMI) lead_took_nmi = 1'b1;
+      if (items[k].kind == KIND_TRAP && items[k].trap_kind == TRAP_NMI) begin
+        lead_took_nmi = 1'b1;
+        lead_nmis++;
+      end
       lead_hist[n]  = items[k];
       lead_cycle[n] = cycle;
       lead_snap[n]  = snaps[k];
@@ -429,9 +544,24 @@ module tb_irq_sync;
     end
     lead_commit = items;
     lead_rec.peek_last_seq = lead_last;
+    lead_rec.peek_valid = '0;
+    lead_rec.peek_rec = '0;
+    foreach (items[k]) begin
+      lead_rec.peek_valid[k] = 1'b1;
+      lead_rec.peek_rec[k]   = to_rec(items[k]);
+    end
 
     // Trailing core
     width = (pick(100) < trail_stall) ? 0 : 1 + pick(2);
+    if (trail_lag >= 0) begin
+      width = 0;
+      for (int k = 0; k < 2; k++) begin
+        int n;
+        n = int'(trail.arch.next_seq + SEQ_W'(k));
+        if (lead_cycle.exists(n) && cycle >= lead_cycle[n] + trail_lag) width = k + 1;
+        else break;
+      end
+    end
     if (trail_stop || flush || seq_load) width = 0;
     trail.step(trail_irq, trail_nmi, trail_fence_en, trail_fence_seq, width, items, snaps);
     foreach (items[k]) begin
@@ -446,6 +576,44 @@ module tb_irq_sync;
         end else begin
           if (cycle - lead_cycle[n] > max_lag) max_lag = int'(cycle - lead_cycle[n]);
           if (items[k].kind == KIND_TRAP && items[k].trap_kind != TRAP_EXC) deliveries++;
+          // A trailing core that is at most L - 2 cycles behind on one record must meet
+          // the cut-off on the next, also where the next one is a delivered interrupt
+          if (cutoff && trail_cycle.exists(
+                  n - 1
+              ) && lead_cycle.exists(
+                  n - 1
+              ) && trail_cycle[n-1] <= lead_cycle[n-1] + latency - 2) begin
+            if (trail_cycle[n-1] == lead_cycle[n-1] + latency - 2 &&
+                lead_cycle[n-1] == lead_cycle[n] && trail_todo.size() != 0 &&
+                items[k].seq == trail_todo[0].seq + 1'b1) begin
+              tight_events++;
+            end
+            if (cycle > lead_cycle[n] + latency - 1) begin
+              fail($sformatf(
+                   "trailing record %s %0d cycles after its lead record, cut-off %0d",
+                   item_str(
+                       items[k]
+                   ),
+                   cycle - lead_cycle[n],
+                   latency - 1
+                   ));
+            end
+          end
+        end
+        if (trail_todo.size() != 0 && items[k].seq == trail_todo[0].seq + 1'b1) begin
+          if (lead_cycle.exists(
+                  int'(trail_todo[0].seq)
+              ) && lead_cycle[int'(trail_todo[0].seq)] == lead_cycle[n]) begin
+            same_cycle_events++;
+          end
+          void'(trail_todo.pop_front());
+          void'(todo_late.pop_front());
+        end else if (todo_valid && trail_todo.size() != 0 && seq_before(
+                trail_todo[0].seq + 1'b1, items[k].seq
+            )) begin
+          fail($sformatf(
+               "trailing record %s passed the event at %0d", item_str(items[k]), trail_todo[0].seq
+               ));
         end
       end
       trail_cycle[n] = cycle;
@@ -453,6 +621,12 @@ module tb_irq_sync;
     end
     trail_commit = items;
     trail_rec.peek_last_seq = trail_last;
+    trail_rec.peek_valid = '0;
+    trail_rec.peek_rec = '0;
+    foreach (items[k]) begin
+      trail_rec.peek_valid[k] = 1'b1;
+      trail_rec.peek_rec[k]   = to_rec(items[k]);
+    end
   endtask
 
   // VERIFICATION
@@ -520,10 +694,11 @@ module tb_irq_sync;
         nmi_open = 1'b0;
       end
     end else if (!quiet && mode != MODE_SPLIT && nmi_period != 0 && pick(nmi_period) == 0) begin
-      nmi_in    = 1'b1;
-      nmi_high  = 3;
-      nmi_open  = 1'b1;
-      nmi_since = cycle;
+      nmi_in         = 1'b1;
+      nmi_high       = 3;
+      nmi_open       = 1'b1;
+      nmi_since      = cycle;
+      nmi_rise_cycle = cycle;
     end
   endtask
 
@@ -537,12 +712,16 @@ module tb_irq_sync;
       end_seen = 1'b0;
     end
     retire_cores();
+    nmi_taken_prev = lead_took_nmi;
+    // Every event kept by the last rollback lies at or before end_seq
+    if (!todo_valid && !replay && !busy && seq_at_or_before(end_seq, trail_last)) todo_valid = 1'b1;
     if (replay_end) end_seen = 1'b1;
     verify_records();
     drive_devices(quiet);
     lines_prev = lead_irq;
     nmi_prev   = lead_nmi;
     prev_mode  = mode;
+    busy_prev  = busy;
   endtask
 
   // ROLLBACK
@@ -571,7 +750,10 @@ module tb_irq_sync;
     end
 
     // Flush, then load both cores with the shadow
-    flush = 1'b1;
+    trail_todo = {};
+    todo_late  = {};
+    todo_valid = 1'b0;
+    flush      = 1'b1;
     tick();
     flush    = 1'b0;
     wfi_open = 1'b0;
@@ -772,12 +954,14 @@ module tb_irq_sync;
     tick(1'b1);
     seq_load = 1'b0;
     repeat (20) tick(1'b1);
-    mode       = next_mode;
-    busy       = 1'b0;
-    lead_drain = 1'b0;
-    lead_stop  = 1'b0;
-    trail_stop = 1'b0;
-    wfi_open   = 1'b0;
+    mode                          = next_mode;
+    busy                          = 1'b0;
+    lead_drain                    = 1'b0;
+    lead_stop                     = 1'b0;
+    trail_stop                    = 1'b0;
+    wfi_open                      = 1'b0;
+    // The trailing core stands at its last record from the first cycle after the halt
+    trail_cycle[int'(trail_last)] = cycle + 1;
   endtask
 
   // Split mode: both cores see the lines directly and each takes one NMI per request
@@ -791,6 +975,7 @@ module tb_irq_sync;
     trail_nmis = 0;
     nmi_in = 1'b1;
     nmi_high = 3;
+    nmi_rise_cycle = cycle;
     repeat (300) begin
       tick();
       foreach (lead_commit[k]) begin
@@ -830,6 +1015,98 @@ module tb_irq_sync;
     if (!trail_fence_en || trail_fence_seq != '1) fail("trailing fence open after reset");
   endtask
 
+  // NMI DURING A REPLAY
+  // The lead takes NMI #1, and NMI #2 is requested while it runs the handler. A rollback to a
+  // point before #1 replays #1 to the lead, and #2 must still be owed afterwards. With drop
+  // set, the replayed lead leaves the logged path before #1 (an extra WFI), so #1 is dropped
+  // from the log and both NMIs must be taken again.
+  task automatic pulse_nmi();
+    nmi_in         = 1'b1;
+    nmi_high       = 3;
+    nmi_rise_cycle = cycle;
+  endtask
+
+  task automatic nmi_replay_test(bit drop);
+    logic [SEQ_W-1:0] first_seq;
+    logic [SEQ_W-1:0] resume;
+    int               taken_before;
+    int               guard;
+    lead.exc_period   = 0;
+    trail.exc_period  = 0;
+    lead.wfi_period   = 0;
+    trail.wfi_period  = 0;
+    lead.handler_min  = 40;
+    trail.handler_min = 40;
+    repeat (200) tick(1'b1);
+
+    // NMI #1
+    taken_before = lead_nmis;
+    pulse_nmi();
+    guard = 0;
+    while (lead_nmis == taken_before && guard < 100) begin
+      tick(1'b1);
+      guard++;
+    end
+    if (lead_nmis == taken_before) begin
+      fail("the lead did not take NMI #1");
+      return;
+    end
+    first_seq = lead_last;
+    while (lead_hist[int'(first_seq)].trap_kind != TRAP_NMI) first_seq--;
+
+    // NMI #2, requested while the lead runs the handler of #1
+    repeat (2) tick(1'b1);
+    pulse_nmi();
+    repeat (8) tick(1'b1);
+    if (!lead.arch.nmi_active || !lead_nmi) begin
+      fail("NMI #2 is not pending while the lead runs the handler of #1");
+    end
+    nmi_owed_more = drop;
+
+    // Rollback before the trap record of #1 is verified
+    if (!seq_before(verified_last, first_seq)) fail("NMI #1 was verified before the rollback");
+    taken_before = lead_nmis;
+    rollback();
+    resume = verified_last + 1'b1;
+    if (drop) begin
+      if (!seq_before(resume + 1'b1, first_seq)) fail("no room to leave the path before NMI #1");
+      force_diverge                = 1'b1;
+      lead.inserted[int'(resume)]  = 1'b1;
+      trail.inserted[int'(resume)] = 1'b1;
+      change_pending               = 1'b1;
+      change_seq                   = resume;
+    end
+
+    // Both NMIs are taken, once each
+    guard = 0;
+    while (guard < 3000) begin
+      tick(1'b1);
+      watch_replay();
+      if (lead_nmis - taken_before >= 2) nmi_owed_more = 1'b0;
+      guard++;
+    end
+    if (lead_nmis - taken_before != 2) begin
+      fail($sformatf(
+           "the lead took %0d NMIs after the rollback, expected 2", lead_nmis - taken_before));
+    end
+    $display("NMI #1 at %0d, replay from %0d, %0d NMIs taken after the rollback", first_seq,
+             resume, lead_nmis - taken_before);
+
+    // Back to the usual program, whose WFIs let the trailing core catch up in the drain. Both
+    // cores switch at the same record number.
+    guard = 0;
+    while (trail_last != lead_last && guard < 3000) begin
+      tick(1'b1);
+      guard++;
+    end
+    lead.exc_period   = 97;
+    trail.exc_period  = 97;
+    lead.wfi_period   = 41;
+    trail.wfi_period  = 41;
+    lead.handler_min  = 2;
+    trail.handler_min = 2;
+  endtask
+
   // MAIN
   initial begin
     int unsigned reset_at;
@@ -846,6 +1123,9 @@ module tb_irq_sync;
     split_phase = $test$plusargs("split");
     reset_phase = $test$plusargs("midreset");
     wrap_phase  = $test$plusargs("wrap");
+    cutoff      = $test$plusargs("cutoff");
+    if (!$value$plusargs("trail_lag=%d", trail_lag)) trail_lag = -1;
+    if (!$value$plusargs("case=%s", scenario)) scenario = "";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
     lead = new("lead");
@@ -861,6 +1141,12 @@ module tb_irq_sync;
 
     reset_at = cycles / 3;
     split_at = cycles / 2;
+    case (scenario)
+      "": ;
+      "nmi_replay": nmi_replay_test(1'b0);
+      "nmi_drop": nmi_replay_test(1'b1);
+      default: $fatal(1, "unknown case %s", scenario);
+    endcase
     while (cycle < longint'(cycles)) begin
       tick();
       watch_replay();
@@ -894,6 +1180,13 @@ module tb_irq_sync;
              events_logged, wakes_logged, deliveries, irqs_verified, nmis_verified);
     $display("%0d cycles with the log nearly full, largest trailing lag %0d cycles", full_cycles,
              max_lag);
+    $display("%0d trailing fence checks, %0d with an event driven, %0d events on one lead cycle",
+             fence_checks, open_checks, same_cycle_events);
+    if (cutoff) begin
+      $display("%0d events with S retired L - 2 cycles late and S + 1 on the same lead cycle",
+               tight_events);
+      if (tight_events == 0) fail("no event tested the cut-off at the largest lag");
+    end
     if (diverge) begin
       $display(
           "forced departures: %0d extra WFI (%0d after a WFI), %0d masked IRQ (%0d before an NMI)",

@@ -1,0 +1,593 @@
+// Directed replay cases through trace ingress, interrupt synchronizer and recovery sequencer.
+module tb_irq_replay;
+  import hlsc_pkg::*;
+
+  localparam int unsigned ERROR_PRINTS = 20;
+  localparam int unsigned BOUND = 64;  // the replay progress bound of the specification
+  localparam int unsigned HALTED_AFTER = 3;  // cycles from halt_req to halted
+  localparam logic [XLEN-1:0] INSN_OTHER = 32'h0000_0013;
+  localparam logic [XLEN-1:0] INSN_LOAD = 32'h0000_2083;
+  localparam logic [XLEN-1:0] INSN_WFI = 32'h1050_0073;
+
+  // SETTINGS
+  string       scenario;
+  int unsigned seed;
+
+  // CLOCK AND RESET
+  logic        clk = 1'b0;
+  logic        rst_n;
+
+  always #5 clk = !clk;
+
+  // DUT
+  hlsc_cfg_if cfg_bus ();
+  hlsc_rcv_if rcv_bus ();
+  hlsc_rec_if lead_rec ();
+  hlsc_rec_if trail_rec ();
+  hlsc_verify_if verify_bus ();
+  hlsc_fence_if fence_bus ();
+  hlsc_ctl_if ctl_bus ();
+  hlsc_fm_if fm_bus ();
+  hlsc_shadow_if shadow_bus ();
+  hlsc_fault_if rcv_fault ();
+  hlsc_time_if time_bus ();
+
+  logic [          1:0]               lead_valid;
+  logic [          1:0][    XLEN-1:0] lead_insn;
+  logic [          1:0][    XLEN-1:0] lead_pc;
+  logic [          1:0]               trail_valid;
+  logic [          1:0][    XLEN-1:0] trail_insn;
+  logic [          1:0][    XLEN-1:0] trail_pc;
+  logic [IRQ_EXT_W-1:0]               irq_in;
+  logic [    IRQ_W-1:0]               lead_irq;
+  logic                               lead_nmi;
+  logic [    IRQ_W-1:0]               trail_irq;
+  logic                               trail_nmi;
+  logic                               trail_fence_en;
+  logic [    SEQ_W-1:0]               trail_fence_seq;
+  logic                               lead_fence_en;
+  logic [    SEQ_W-1:0]               lead_fence_seq;
+  logic                               lead_halt_req;
+  logic                               trail_halt_req;
+  logic                               lead_halted;
+  logic                               trail_halted;
+  logic [          1:0]               lead_sl_valid;
+  logic [          1:0][SL_IDX_W-1:0] lead_sl_idx;
+  logic [          1:0][    XLEN-1:0] lead_sl_data;
+  logic [          1:0]               trail_sl_valid;
+  logic [          1:0][SL_IDX_W-1:0] trail_sl_idx;
+  logic [          1:0][    XLEN-1:0] trail_sl_data;
+
+  hlsc_trace_in #(
+      .IS_LEAD(1)
+  ) u_trace_lead (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmt_valid   (lead_valid),
+      .cmt_pc      (lead_pc),
+      .cmt_npc     (lead_pc),
+      .cmt_insn    (lead_insn),
+      .cmt_rd_we   ('0),
+      .cmt_rd      ('0),
+      .cmt_rd_val  ('0),
+      .cmt_st_we   ('0),
+      .cmt_st_addr ('0),
+      .cmt_st_data ('0),
+      .cmt_st_strb ('0),
+      .cmt_csr_we  ('0),
+      .cmt_csr_addr('0),
+      .cmt_csr_val ('0),
+      .cmt_trap    ('0),
+      .cmt_cause   ('0),
+      .cmt_mtval   ('0),
+      .cmt_mstatus ('0),
+      .cfg         (cfg_bus),
+      .rcv         (rcv_bus),
+      .timebase    (time_bus),
+      .rec         (lead_rec)
+  );
+
+  hlsc_trace_in #(
+      .IS_LEAD(0)
+  ) u_trace_trail (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmt_valid   (trail_valid),
+      .cmt_pc      (trail_pc),
+      .cmt_npc     (trail_pc),
+      .cmt_insn    (trail_insn),
+      .cmt_rd_we   ('0),
+      .cmt_rd      ('0),
+      .cmt_rd_val  ('0),
+      .cmt_st_we   ('0),
+      .cmt_st_addr ('0),
+      .cmt_st_data ('0),
+      .cmt_st_strb ('0),
+      .cmt_csr_we  ('0),
+      .cmt_csr_addr('0),
+      .cmt_csr_val ('0),
+      .cmt_trap    ('0),
+      .cmt_cause   ('0),
+      .cmt_mtval   ('0),
+      .cmt_mstatus ('0),
+      .cfg         (cfg_bus),
+      .rcv         (rcv_bus),
+      .timebase    (time_bus),
+      .rec         (trail_rec)
+  );
+
+  hlsc_irq_sync u_irq_sync (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg_bus),
+      .rcv            (rcv_bus),
+      .irq_in         (irq_in),
+      .nmi_in         (1'b0),
+      .lead_rec       (lead_rec),
+      .trail_rec      (trail_rec),
+      .verify         (verify_bus),
+      .fence          (fence_bus),
+      .ctl            (ctl_bus),
+      .lead_irq       (lead_irq),
+      .lead_nmi       (lead_nmi),
+      .trail_irq      (trail_irq),
+      .trail_nmi      (trail_nmi),
+      .trail_fence_en (trail_fence_en),
+      .trail_fence_seq(trail_fence_seq)
+  );
+
+  hlsc_recovery u_recovery (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg_bus),
+      .rcv           (rcv_bus),
+      .fm            (fm_bus),
+      .ctl           (ctl_bus),
+      .fence         (fence_bus),
+      .shadow        (shadow_bus),
+      .lead_rec      (lead_rec),
+      .trail_rec     (trail_rec),
+      .fault         (rcv_fault),
+      .lead_fence_en (lead_fence_en),
+      .lead_fence_seq(lead_fence_seq),
+      .lead_halt_req (lead_halt_req),
+      .lead_halted   (lead_halted),
+      .lead_sl_valid (lead_sl_valid),
+      .lead_sl_idx   (lead_sl_idx),
+      .lead_sl_data  (lead_sl_data),
+      .trail_halt_req(trail_halt_req),
+      .trail_halted  (trail_halted),
+      .trail_sl_valid(trail_sl_valid),
+      .trail_sl_idx  (trail_sl_idx),
+      .trail_sl_data (trail_sl_data)
+  );
+
+  // Units that are not part of this bench
+  mode_e mode;
+  logic rollback_pulse;
+  logic resync_req;
+  logic retained_left;  // a retained side-effecting read is left
+  logic [7:0] port_reads;
+  logic lead_read;  // the lead presents a read in this cycle
+  logic [SEQ_W-1:0] verified;
+  logic [TS_W-1:0] now;
+
+  assign cfg_bus.cfg.mode       = mode;
+  assign cfg_bus.cfg.latency    = LAT_W'(64);
+  assign cfg_bus.cfg.wr_timeout = '0;
+  assign cfg_bus.cfg.region     = '0;
+  assign cfg_bus.cfg.threshold  = '0;
+  assign cfg_bus.cfg.leak       = '0;
+  assign fm_bus.rollback        = rollback_pulse;
+  assign fm_bus.safe            = 1'b0;
+  assign fm_bus.fault           = '0;
+  assign fm_bus.ff_valid        = 1'b0;
+  assign fm_bus.ff              = '0;
+  assign fm_bus.bucket          = '0;
+  assign fm_bus.ff_clear        = 1'b0;
+  assign fm_bus.leak_restart    = '0;
+  assign ctl_bus.resync_req     = resync_req;
+  assign ctl_bus.port_stall     = 1'b0;
+  assign ctl_bus.port_reads     = port_reads;
+  assign ctl_bus.werr_line      = 1'b0;
+  assign fence_bus.shim_full    = 1'b0;
+  assign fence_bus.sb_full      = 1'b0;
+  assign fence_bus.sb_empty     = 1'b1;
+  assign fence_bus.sb_written   = 1'b1;
+  assign rcv_bus.rp_miss_read   = 1'b0;
+  assign rcv_bus.rp_left_read   = retained_left;
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      shadow_bus.data[s] = (shadow_bus.idx[s] == SL_SEQ) ? XLEN'(verified + 1'b1) : '0;
+    end
+  end
+  assign shadow_bus.next_seq = verified + 1'b1;
+  assign shadow_bus.last_seq = verified;
+  assign verify_bus.valid    = '0;
+  assign verify_bus.rec      = '0;
+  assign time_bus.now        = now;
+
+  // Accepted lead reads, counted as the lead port does
+  always_ff @(posedge clk) begin
+    if (!rst_n) port_reads <= '0;
+    else if (rcv_bus.flush) port_reads <= 8'(lead_read);
+    else port_reads <= port_reads + 8'(lead_read);
+  end
+
+  // CORE SCRIPTS
+  // One record a cycle under the fence. A WFI sleeps until a line arrives that the core
+  // enables, and a load waits for its read, presented in the cycle it is reached.
+  typedef struct {
+    logic [SEQ_W-1:0] next_seq;
+    bit               sleeping;
+    bit               wake_enabled;
+    bit               read_open;
+    int               read_wait;
+    int               halt_age;
+  } core_t;
+
+  core_t lead;
+  core_t trail;
+  bit is_load[int];
+  int read_latency[int];
+  logic [SEQ_W-1:0] wfi_at;
+  bit lead_stop;
+
+  function automatic logic [XLEN-1:0] insn_of(logic [SEQ_W-1:0] n);
+    if (n == wfi_at) return INSN_WFI;
+    if (is_load.exists(int'(n))) return INSN_LOAD;
+    return INSN_OTHER;
+  endfunction
+
+  function automatic void core_step(
+      ref core_t c, input logic fence_en, input logic [SEQ_W-1:0] fence_seq,
+      input logic [IRQ_W-1:0] irq, input logic halt_req, input bit stop, output logic [1:0] valid,
+      output logic [1:0][XLEN-1:0] insn, output logic [1:0][XLEN-1:0] pc, output bit read_req);
+    valid    = '0;
+    insn     = '0;
+    pc       = '0;
+    read_req = 1'b0;
+    if (halt_req) begin
+      c.sleeping = 1'b0;
+      return;
+    end
+    if (stop) return;
+    if (c.sleeping) begin
+      if (c.wake_enabled && irq != '0) c.sleeping = 1'b0;
+      else return;
+    end
+    if (fence_en && !seq_at_or_before(c.next_seq, fence_seq)) return;
+    if (insn_of(c.next_seq) == INSN_LOAD) begin
+      if (!c.read_open) begin
+        c.read_open = 1'b1;
+        c.read_wait = read_latency.exists(int'(c.next_seq)) ? read_latency[int'(c.next_seq)] : 2;
+        read_req    = 1'b1;
+        return;
+      end
+      if (c.read_wait > 0) begin
+        c.read_wait--;
+        return;
+      end
+      c.read_open = 1'b0;
+    end
+    valid[0] = 1'b1;
+    insn[0]  = insn_of(c.next_seq);
+    pc[0]    = {16'h0, c.next_seq};
+    if (insn[0] == INSN_WFI) c.sleeping = 1'b1;
+    c.next_seq = c.next_seq + 1'b1;
+  endfunction
+
+  // BENCH STATE
+  longint cycle;
+  int errors;
+  bit freeze;  // verification stops, so that a rollback returns to an older record
+  logic [SEQ_W-1:0] lead_last;
+  logic [SEQ_W-1:0] trail_last;
+  bit halt_prev;
+  logic [SEQ_W-1:0] halt_last;  // lead_last when the cores stopped for the last halt
+  longint replay_start;
+  longint replay_end_cycle;
+  logic [SEQ_W-1:0] replay_end_last;
+  int replay_faults;
+  int resyncs;
+  longint lead_cycle[int];
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= ERROR_PRINTS) $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // ONE CYCLE
+  task automatic tick();
+    logic [1:0]           valid;
+    logic [1:0][XLEN-1:0] insn;
+    logic [1:0][XLEN-1:0] pc;
+    bit                   read_req;
+    @(negedge clk);
+    cycle++;
+
+    // Reports of the sequencer
+    if (rcv_fault.valid && rcv_fault.info.src == FSRC_REPLAY) replay_faults++;
+    if (rcv_bus.replay_end) begin
+      replay_end_cycle = cycle;
+      replay_end_last  = lead_last;
+    end
+    if (rcv_bus.replay && replay_start < 0) replay_start = cycle;
+    if (ctl_bus.resync_ack) begin
+      resync_req = 1'b0;
+      resyncs++;
+    end
+
+    // Halt handshake and state load, alike for both cores
+    if (lead_halt_req && !halt_prev) begin
+      lead.halt_age  = 0;
+      trail.halt_age = 0;
+    end
+    lead.halt_age++;
+    trail.halt_age++;
+    if (lead_halt_req && lead.halt_age == HALTED_AFTER + 1) halt_last = lead_last;
+    lead_halted  = lead_halt_req && lead.halt_age > HALTED_AFTER;
+    trail_halted = trail_halt_req && trail.halt_age > HALTED_AFTER;
+    halt_prev    = lead_halt_req;
+    for (int s = 0; s < 2; s++) begin
+      if (lead_sl_valid[s] && lead_sl_idx[s] == SL_SEQ) begin
+        lead.next_seq  = lead_sl_data[s][SEQ_W-1:0];
+        trail.next_seq = trail_sl_data[s][SEQ_W-1:0];
+        lead_last      = lead.next_seq - 1'b1;
+        trail_last     = trail.next_seq - 1'b1;
+        lead.read_open = 1'b0;
+      end
+    end
+
+    // Retirements under the fences of this cycle
+    core_step(lead, lead_fence_en, lead_fence_seq, lead_irq, lead_halt_req, lead_stop, valid, insn,
+              pc, read_req);
+    lead_valid = valid;
+    lead_insn  = insn;
+    lead_pc    = pc;
+    if (valid[0]) begin
+      lead_last = pc[0][SEQ_W-1:0];
+      lead_cycle[int'(lead_last)] = cycle;
+    end
+    lead_read = read_req;
+
+    core_step(trail, trail_fence_en, trail_fence_seq, trail_irq, trail_halt_req, 1'b0, valid, insn,
+              pc, read_req);
+    trail_valid = valid;
+    trail_insn  = insn;
+    trail_pc    = pc;
+    if (valid[0]) trail_last = pc[0][SEQ_W-1:0];
+
+    // Verification follows the trailing core some records behind, unless frozen, and
+    // catches up in a resync drain
+    if (!freeze && !lead_halt_req && (seq_before(
+            verified + SEQ_W'(12), trail_last
+        ) || (rcv_bus.drain && seq_before(
+            verified, trail_last
+        )))) begin
+      verified = verified + 1'b1;
+    end
+    now = now + 1'b1;
+    rollback_pulse = 1'b0;
+  endtask
+
+  task automatic run(int count);
+    repeat (count) tick();
+  endtask
+
+  task automatic wait_for_replay_end(int limit);
+    int guard;
+    guard = 0;
+    while (replay_end_cycle < 0 && guard < limit) begin
+      tick();
+      guard++;
+    end
+  endtask
+
+  // A resync while loads have retired, so that the read counts must agree at its flush
+  task automatic resync();
+    int guard;
+    int started;
+    started    = resyncs;
+    resync_req = 1'b1;
+    guard      = 0;
+    while (resyncs == started && guard < 500) begin
+      tick();
+      guard++;
+    end
+    if (resyncs == started) fail("the resync did not complete");
+    while (lead_halt_req) tick();
+    run(4);
+  endtask
+
+  task automatic rollback();
+    int guard;
+    freeze           = 1'b1;
+    replay_start     = -1;
+    replay_end_cycle = -1;
+    rollback_pulse   = 1'b1;
+    guard            = 0;
+    while (replay_start < 0 && guard < 200) begin
+      tick();
+      guard++;
+    end
+    if (replay_start < 0) fail("the rollback did not reach its replay");
+  endtask
+
+  // CASES
+  // far: a wrong-path side-effecting read stays retained, and the lead never reads again.
+  // The replay must end with a replay fault when the lead retires record E + 64.
+  task automatic case_far(bit detect);
+    logic [SEQ_W-1:0] end_seq;
+    run(120);
+    rollback();
+    end_seq       = halt_last;
+    retained_left = 1'b1;
+    if (detect) begin
+      tick();
+      mode = MODE_DETECT;
+    end
+    wait_for_replay_end(2000);
+    retained_left = 1'b0;
+    if (replay_end_cycle < 0) begin
+      fail("the replay did not end while a retained read was left");
+    end else begin
+      if (seq_before(replay_end_last, end_seq + SEQ_W'(BOUND))) begin
+        fail($sformatf(
+             "the replay ended at record %0d, before E + %0d = %0d",
+             replay_end_last,
+             BOUND,
+             end_seq + SEQ_W'(BOUND)
+             ));
+      end
+      if (seq_before(end_seq + SEQ_W'(BOUND + 4), replay_end_last)) begin
+        fail($sformatf(
+             "the replay ended at record %0d, E + %0d is %0d",
+             replay_end_last,
+             BOUND,
+             end_seq + SEQ_W'(BOUND)
+             ));
+      end
+    end
+    run(4);
+    if (replay_faults != 1) fail($sformatf("%0d replay faults, expected 1", replay_faults));
+    $display("E %0d, replay ended at record %0d", end_seq, replay_end_last);
+  endtask
+
+  // asleep: the lead slept at a WFI and woke on line 0. After a rollback its mie no longer
+  // enables the line, so it sleeps at the logged wake event. The replay must end with a
+  // replay fault 64 cycles after the line is delivered. A resync and loads before the
+  // rollback check that the read counts restart at both flushes. With slow set, the lead
+  // wakes and its next record is a load that waits 100 cycles for its read, which must not
+  // end the replay.
+  task automatic case_asleep(bit detect, bit slow);
+    longint delivered;
+    logic [SEQ_W-1:0] base;
+    int guard;
+    for (int n = 10; n < 200; n += 9) is_load[n] = 1'b1;
+    run(60);
+    resync();
+    run(30);
+
+    // WFI with line 0 presented, then the wake
+    base   = lead_last + SEQ_W'(6);
+    wfi_at = base;
+    is_load.delete(int'(base));
+    is_load.delete(int'(base + 1'b1));
+    if (slow) begin
+      is_load[int'(base+1'b1)] = 1'b1;
+      read_latency[int'(base+1'b1)] = 2;
+    end
+    irq_in[0] = 1'b1;
+    guard = 0;
+    while (!seq_before(
+        base, trail_last
+    ) && guard < 200) begin
+      tick();
+      guard++;
+    end
+    irq_in[0] = 1'b0;
+    if (!seq_before(base, trail_last))
+      fail("the wake event was not delivered to the trailing core");
+    run(8);
+
+    // Rollback to before the WFI
+    if (!seq_before(verified, base)) fail("the WFI was verified before the rollback");
+    lead.wake_enabled = slow;
+    if (slow) read_latency[int'(base+1'b1)] = 100;
+    rollback();
+    if (detect) begin
+      tick();
+      mode = MODE_DETECT;
+    end
+    guard = 0;
+    delivered = -1;
+    while (replay_end_cycle < 0 && guard < 1000) begin
+      tick();
+      if (delivered < 0 && lead_irq[0]) delivered = cycle;
+      guard++;
+    end
+    if (delivered < 0) fail("the logged wake was not delivered to the replaying lead");
+    if (replay_end_cycle < 0) begin
+      fail("the replay did not end");
+    end else if (slow) begin
+      if (replay_faults != 0) fail("a lead waiting for its read ended the replay with a fault");
+      if (seq_before(replay_end_last, halt_last)) fail("the replay ended before E");
+    end else begin
+      run(4);
+      if (replay_faults != 1) fail($sformatf("%0d replay faults, expected 1", replay_faults));
+      if (replay_end_cycle < delivered + BOUND || replay_end_cycle > delivered + BOUND + 6) begin
+        fail($sformatf(
+             "the replay ended %0d cycles after the delivery, bound %0d",
+             replay_end_cycle - delivered,
+             BOUND
+             ));
+      end
+    end
+    $display("wake at %0d, delivered in cycle %0d, replay ended in cycle %0d with %0d faults",
+             base, delivered, replay_end_cycle, replay_faults);
+
+    // The lead runs again once the lines are back
+    lead.wake_enabled = 1'b1;
+    irq_in[0]         = 1'b1;
+    run(20);
+    irq_in[0] = 1'b0;
+    run(40);
+    if (!seq_before(base + SEQ_W'(8), lead_last)) fail("the lead did not run after the replay");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("case=%s", scenario)) scenario = "far";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors           = 0;
+    cycle            = 0;
+    mode             = MODE_ROLLBACK;
+    rollback_pulse   = 1'b0;
+    resync_req       = 1'b0;
+    retained_left    = 1'b0;
+    lead_read        = 1'b0;
+    verified         = '1;
+    now              = '0;
+    irq_in           = '0;
+    lead             = '{next_seq: '0, wake_enabled: 1'b1, default: 0};
+    trail            = '{next_seq: '0, wake_enabled: 1'b1, default: 0};
+    wfi_at           = '1;
+    lead_stop        = 1'b0;
+    freeze           = 1'b0;
+    lead_last        = '1;
+    trail_last       = '1;
+    halt_prev        = 1'b0;
+    halt_last        = '1;
+    replay_start     = -1;
+    replay_end_cycle = -1;
+    replay_end_last  = '0;
+    replay_faults    = 0;
+    resyncs          = 0;
+    lead_valid       = '0;
+    lead_insn        = '0;
+    lead_pc          = '0;
+    trail_valid      = '0;
+    trail_insn       = '0;
+    trail_pc         = '0;
+    lead_halted      = 1'b0;
+    trail_halted     = 1'b0;
+    rst_n            = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (scenario)
+      "far": case_far(1'b0);
+      "far_detect": case_far(1'b1);
+      "asleep": case_asleep(1'b0, 1'b0);
+      "asleep_detect": case_asleep(1'b1, 1'b0);
+      "slow_read": case_asleep(1'b0, 1'b1);
+      default: $fatal(1, "unknown case %s", scenario);
+    endcase
+
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
