@@ -530,7 +530,10 @@ module hlsc_irq_sync
   assign log_kept = trail_advance ? after_in_log : cur_in_log;
 
   always_comb begin
-    if (halting || (rcv.drain && !lockstep)) fence_next = trail_rec.peek_last_seq;
+    // The trailing fence closes at the trailing core's last number in the cycle the halt
+    // requests rise and keeps it until they fall, across the reload of the trace counters
+    if (rcv.halt_next && halting) fence_next = trail_fence_seq_q;
+    else if (rcv.halt_next || (rcv.drain && !lockstep)) fence_next = trail_rec.peek_last_seq;
     else if (log_kept) fence_next = fence_log;
     else if (fresh_valid) fence_next = fence_fresh;
     else fence_next = lead_bound;
@@ -652,7 +655,7 @@ module hlsc_irq_sync
       lead_nmi_q        <= lead_nmi_next;
       trail_irq_q       <= trail_irq_next;
       trail_nmi_q       <= trail_nmi_next;
-      trail_fence_en_q  <= lockstep || halting || rcv.drain;
+      trail_fence_en_q  <= lockstep || rcv.halt_next || rcv.drain;
       trail_fence_seq_q <= fence_next;
       miss_q            <= miss;
       left_q            <= walk_replay && left_after;

@@ -3,6 +3,7 @@ interface hlsc_rcv_if;
   import hlsc_pkg::*;
 
   logic             busy;          // rollback or resync in progress, verification stopped
+  logic             halt_next;     // the halt requests are high in the next cycle
   logic             discard;       // answer open reads locally, accept and drop writes
   logic             drain;         // resync drain in progress
   logic             flush;         // one cycle: empty FIFOs, cut the store buffer, rewind logs
@@ -19,24 +20,24 @@ interface hlsc_rcv_if;
   logic             rp_left_evt;   // logged events remain for the lead
 
   modport rcv(
-      output busy, output discard, output drain, output flush, output seq_load, output seq_value,
+      output busy, output halt_next, output discard, output drain, output flush, output seq_load, output seq_value,
       output replay, output replay_end, output safe,
       input rp_miss_read, input rp_left_read, input rp_miss_evt, input rp_left_evt
   );
 
   modport unit(
-      input busy, input discard, input drain, input flush, input seq_load, input seq_value,
+      input busy, input halt_next, input discard, input drain, input flush, input seq_load, input seq_value,
       input replay, input replay_end, input safe
   );
 
   modport repl(
-      input busy, input discard, input drain, input flush, input seq_load, input seq_value,
+      input busy, input halt_next, input discard, input drain, input flush, input seq_load, input seq_value,
       input replay, input replay_end, input safe,
       output rp_miss_read, output rp_left_read
   );
 
   modport irq(
-      input busy, input discard, input drain, input flush, input seq_load, input seq_value,
+      input busy, input halt_next, input discard, input drain, input flush, input seq_load, input seq_value,
       input replay, input replay_end, input safe,
       output rp_miss_evt, output rp_left_evt
   );

@@ -309,8 +309,10 @@ module hlsc_recovery
       halt_req_q  <= halting_next;
       fence_en_q  <= closing_next || fence.evt_hold;
       evt_fence_q <= fence.evt_hold && !closing_next;
-      if (closing_next) fence_seq_q <= lead_rec.peek_last_seq;
-      else fence_seq_q <= fence.evt_seq;
+      // The fence keeps the number it closed at for the whole halt, because the trace
+      // counters are reloaded before the cores resume
+      if (closing_next && !(halting_next && halt_req_q)) fence_seq_q <= lead_rec.peek_last_seq;
+      else if (!closing_next) fence_seq_q <= fence.evt_seq;
 
       // State load, same values to both cores
       sl_valid_q <= load_valid;
@@ -347,6 +349,7 @@ module hlsc_recovery
   end
 
   // OUTPUTS
+  assign rcv.halt_next   = halting_next;
   assign lead_halt_req   = halt_req_q;
   assign trail_halt_req  = halt_req_q;
   // Closed in reset and open in the first cycle after it

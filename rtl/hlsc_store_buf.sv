@@ -314,10 +314,10 @@ module hlsc_store_buf
       req_addr_q <= release_addr;
       req_size_q <= strb_size(release_strb);
       if (release_addr[2]) begin
-        req_data_q <= {release_data, XLEN'(0)};
+        req_data_q <= {release_data, {XLEN{1'b0}}};
         req_strb_q <= {release_strb, 4'h0};
       end else begin
-        req_data_q <= {XLEN'(0), release_data};
+        req_data_q <= {{XLEN{1'b0}}, release_data};
         req_strb_q <= {4'h0, release_strb};
       end
     end
