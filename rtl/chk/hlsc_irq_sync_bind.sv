@@ -7,6 +7,7 @@ bind hlsc_irq_sync hlsc_irq_sync_chk #(
     .rst_n            (rst_n),
     .mode             (cfg.cfg.mode),
     .busy             (rcv.busy),
+    .halt_next        (rcv.halt_next),
     .safe             (rcv.safe),
     .drain            (rcv.drain),
     .discard          (rcv.discard),

@@ -9,6 +9,7 @@ module hlsc_irq_sync_chk
     input logic                  rst_n,
     input mode_e                 mode,
     input logic                  busy,
+    input logic                  halt_next,
     input logic                  safe,
     input logic                  drain,
     input logic                  discard,
@@ -199,29 +200,31 @@ module hlsc_irq_sync_chk
   // The line and the fence at S + 1 come in the same cycle
   a_trail_open_with_line :
   assert property (@(posedge clk) disable iff (!rst_n) lockstep && tstep_q == STEP_OPEN && $past(
-      lockstep && !halting && !flush
+      lockstep && !halting && !halt_next && !flush
   ) |-> trail_fence_en && trail_fence_seq == trail_evt.seq + 1'b1);
 
   // TRAILING FENCE
   a_trail_fence_rule :
   assert property (@(posedge clk) disable iff (!rst_n) lockstep && $past(
-      lockstep && !halting && !flush && !dropping
+      lockstep && !halting && !halt_next && !flush && !dropping
   ) |-> trail_fence_en && trail_fence_seq == fence_rule);
 
   // After a replay drops entries the fence may still hold at one of them for a cycle
   a_trail_fence_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n) lockstep && $past(
-      lockstep && !halting && !flush && dropping
+      lockstep && !halting && !halt_next && !flush && dropping
   ) |-> trail_fence_en && seq_at_or_before(
       trail_fence_seq, fence_rule
   ));
 
+  // The fence closes at the trailing core's last number as the halt starts and keeps it
   a_trail_fence_closed_in_halt :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      halting
-  ) |-> trail_fence_en && trail_fence_seq == $past(
-      trail_peek
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt_next && !halting |=> trail_fence_en && trail_fence_seq == $past(trail_peek));
+
+  a_trail_fence_kept_in_halt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt_next && halting |=> trail_fence_en && $stable(trail_fence_seq));
 
   a_trail_fence_open_in_split :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -159,11 +159,16 @@ module hlsc_recovery_chk
       sl_valid == 2'b01 |-> sl_idx[0] == SL_IDX_W'(SL_LAST));
 
   // LEAD FENCE
+  // The fence closes at the lead's last number as the halt starts and keeps it
   a_fence_closed_in_halt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lead_halt_req |-> lead_fence_en && lead_fence_seq == $past(
+      lead_halt_req && !$past(lead_halt_req) |-> lead_fence_en && lead_fence_seq == $past(
       lead_peek
   ));
+
+  a_fence_kept_in_halt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_halt_req && $past(lead_halt_req) |-> lead_fence_en && $stable(lead_fence_seq));
 
   a_fence_closed_on_limit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -108,6 +108,7 @@ module tb_irq_sync;
 
   // Sequencer
   logic busy;
+  logic halt_next;  // busy in the next cycle
   logic discard;
   logic drain;
   logic flush;
@@ -190,6 +191,7 @@ module tb_irq_sync;
   assign cfg_bus.cfg.leak       = '0;
 
   assign rcv_bus.busy           = busy;
+  assign rcv_bus.halt_next      = halt_next;
   assign rcv_bus.discard        = discard;
   assign rcv_bus.drain          = drain;
   assign rcv_bus.flush          = flush;
@@ -243,6 +245,7 @@ module tb_irq_sync;
     verified_last  = '1;
     verify_stop    = 1'b0;
     busy           = 1'b0;
+    halt_next      = 1'b0;
     discard        = 1'b0;
     drain          = 1'b0;
     flush          = 1'b0;
@@ -416,7 +419,8 @@ module tb_irq_sync;
     logic             expect_nmi;
     logic [SEQ_W-1:0] hold;
     bit               open;
-    if (mode == MODE_SPLIT || prev_mode == MODE_SPLIT || busy || busy_prev || drain || replay ||
+    if (mode == MODE_SPLIT || prev_mode == MODE_SPLIT || busy || busy_prev || halt_next || drain ||
+        replay ||
         !todo_valid) begin
       return;
     end
@@ -733,6 +737,7 @@ module tb_irq_sync;
     arch_t             state;
     rollbacks++;
     verify_stop = 1'b1;
+    halt_next   = 1'b1;
     tick();
     busy    = 1'b1;
     discard = 1'b1;
@@ -842,6 +847,7 @@ module tb_irq_sync;
       end
     end
     busy        = 1'b0;
+    halt_next   = 1'b0;
     discard     = 1'b0;
     lead_stop   = 1'b0;
     trail_stop  = 1'b0;
@@ -924,6 +930,8 @@ module tb_irq_sync;
                (lead_rec.valid != '0 ||
                 (mode != MODE_SPLIT && (trail_last != lead_last || verified_last != lead_last))));
     if (guard >= 3000) fail("resync drain did not finish");
+    halt_next  = 1'b1;
+    tick(1'b1);
     busy       = 1'b1;
     drain      = 1'b0;
     lead_stop  = 1'b1;
@@ -956,6 +964,7 @@ module tb_irq_sync;
     repeat (20) tick(1'b1);
     mode                          = next_mode;
     busy                          = 1'b0;
+    halt_next                     = 1'b0;
     lead_drain                    = 1'b0;
     lead_stop                     = 1'b0;
     trail_stop                    = 1'b0;
