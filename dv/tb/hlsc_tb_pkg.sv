@@ -1,0 +1,160 @@
+package hlsc_tb_pkg;
+
+  import hlsc_tb_base_pkg::*;
+
+  // REFERENCE MODEL
+  import "DPI-C" function void hlsc_ref_init();
+  import "DPI-C" function void hlsc_ref_begin(longint cycle, int rst_n);
+  import "DPI-C" function void hlsc_ref_end(longint cycle);
+  import "DPI-C" function void hlsc_ref_expect_no_faults(int enable);
+  import "DPI-C" function void hlsc_ref_commit(int core, int slot, int pc, int npc, int insn,
+                                               int rd_we, int rd, int rd_val, int st_we,
+                                               int st_addr, int st_data, int st_strb,
+                                               int csr_we, int csr_addr, int csr_val, int trap,
+                                               int cause, int mtval, int mstatus);
+  import "DPI-C" function void hlsc_ref_s_ar(int core, int id, int addr, int len, int size);
+  import "DPI-C" function void hlsc_ref_s_r(int core, int id, longint data, int resp, int last);
+  import "DPI-C" function void hlsc_ref_s_aw(int core, int id, int addr, int len, int size);
+  import "DPI-C" function void hlsc_ref_s_w(int core, longint data, int strb, int last);
+  import "DPI-C" function void hlsc_ref_s_b(int core, int id, int resp);
+  import "DPI-C" function void hlsc_ref_s_levels(int core, int arvalid, int arready, int awvalid,
+                                                 int awready, int wvalid, int wready, int rvalid,
+                                                 int bvalid);
+  import "DPI-C" function void hlsc_ref_m_ar(int id, int addr, int len, int size, int burst,
+                                             int lock, int cache, int prot, int qos);
+  import "DPI-C" function void hlsc_ref_m_r(int id, longint data, int resp, int last);
+  import "DPI-C" function void hlsc_ref_m_aw(int id, int addr, int len, int size, int burst,
+                                             int lock, int cache, int prot, int qos);
+  import "DPI-C" function void hlsc_ref_m_w(longint data, int strb, int last);
+  import "DPI-C" function void hlsc_ref_m_b(int id, int resp);
+  import "DPI-C" function void hlsc_ref_m_levels(int arvalid, int awvalid, int wvalid,
+                                                 int rready, int bready);
+  import "DPI-C" function void hlsc_ref_ctl(int core, int fence_en, int fence_seq, int halt_req,
+                                            int halted, int sl_valid, int sl_idx0, int sl_data0,
+                                            int sl_idx1, int sl_data1, int irq, int nmi);
+  import "DPI-C" function void hlsc_ref_top(int safe_state, int fault_irq, int irq_in,
+                                            int nmi_in);
+  import "DPI-C" function void hlsc_ref_apb(int write, int addr, int wdata, int strb, int rdata,
+                                            int slverr);
+  import "DPI-C" function string hlsc_ref_message();
+  import "DPI-C" function int hlsc_ref_errors(int category);
+  import "DPI-C" function longint hlsc_ref_count(int what);
+  import "DPI-C" function int hlsc_ref_shadow(int index);
+  import "DPI-C" function int hlsc_ref_mem_word(int addr);
+  import "DPI-C" function void hlsc_ref_set_mem_word(int addr, int value);
+  import "DPI-C" function int hlsc_ref_idle();
+  import "DPI-C" function void hlsc_ref_final();
+
+  // Check categories, as the model numbers them
+  typedef enum int {
+    CAT_OUTCOME,
+    CAT_GATE,
+    CAT_IRQ,
+    CAT_STATE,
+    CAT_STREAM,
+    CAT_READ,
+    CAT_PORT,
+    CAT_REG,
+    CAT_COUNT
+  } category_e;
+
+  typedef enum int {
+    N_LEAD_RECORDS,
+    N_TRAIL_RECORDS,
+    N_VERIFIED,
+    N_FAULTS,
+    N_RELEASED,
+    N_ANSWERED,
+    N_LEAD_READS,
+    N_TRAIL_READS,
+    N_ROLLBACKS,
+    N_RESYNCS,
+    N_SAFE,
+    N_DETECT_MAX,
+    N_ROLLBACK_MAX,
+    N_EVENTS,
+    N_EVENTS_DELIVERED,
+    N_SE_READS,
+    N_REPLAYED_READS,
+    N_WERR,
+    N_FIRST_FAULT_SRC,
+    N_FIRST_FAULT_SEQ,
+    N_FIRST_FAULT_SLOT,
+    N_FIRST_FAULT_DIFF,
+    N_LOADS,
+    N_LATENCY,
+    N_MODE,
+    N_REPLAY_FAULTS,
+    N_STALL,
+    N_WRAPS,
+    N_MISMATCH_IRQ,
+    N_HALT_SB_FULL,
+    N_HALT_WERR,
+    N_SLOT1_ONLY,
+    N_WFI_NMI,
+    N_LAST_FAULT_SRC,
+    N_LAST_FAULT_MODE,
+    N_MAX_LAG,
+    N_SB_USED
+  } counter_e;
+
+  // INTERRUPT STIMULUS
+  // A line stays high until the trap handler acknowledges its cause through
+  // the device command register, because wake events assume level lines that
+  // software clears.
+  class hlsc_tb_irq_knobs;
+    int unsigned seed = 5;
+    bit          enable = 1'b0;
+    int unsigned raise_per_mille = 4;   // chance per cycle that a low line rises
+    logic [3:0]  lines = 4'hF;
+    int unsigned wake_after = 24;       // raise a line when a core sleeps this long
+    int unsigned nmi_per_mille = 0;     // chance per cycle of an NMI pulse
+    int unsigned nmi_high_min = 2;
+    int unsigned nmi_high_max = 6;
+    int unsigned nmi_low_min = 2;
+    bit          nmi_at_wfi = 1'b0;     // pulse the NMI once the lead sleeps
+  endclass
+
+  hlsc_tb_irq_knobs irq_knobs;
+
+  function automatic hlsc_tb_irq_knobs get_irq_knobs();
+    if (irq_knobs == null) irq_knobs = new();
+    return irq_knobs;
+  endfunction
+
+  longint unsigned tb_cycle;
+
+  function automatic longint model_count(counter_e what);
+    return hlsc_ref_count(int'(what));
+  endfunction
+
+  function automatic int unsigned model_errors();
+    return hlsc_ref_errors(-1);
+  endfunction
+
+  // SCOREBOARDS FED BY THE MONITOR
+  class hlsc_tb_board;
+    // Device FIFO values seen by the lead core
+    logic [31:0] fifo_max;
+    bit          fifo_seen;
+    int unsigned fifo_repeats;
+    int unsigned fifo_gaps;
+    // Interrupts taken by both cores at one number
+    int unsigned irq_pairs;
+    int unsigned irq_pair_mismatches;
+    // State loads whose result the cores were checked against
+    int unsigned load_checks;
+    bit          first_cycle_read;
+
+    function void check_fifo_once(longint fifo_pops);
+      longint seen;
+      seen = fifo_seen ? longint'(fifo_max - 32'hF1F0_0000) + 1 : 0;
+      if (fifo_pops != seen)
+        tb_error($sformatf("device FIFO popped %0d times, the lead core saw %0d values", fifo_pops,
+                           seen));
+    endfunction
+  endclass
+
+  hlsc_tb_board board = new();
+
+endpackage
