@@ -37,7 +37,7 @@ Block overview
      - 1
    * - ``hlsc_store_buf``
      - Gated store buffer, write check, release, response errors, byte merge.
-     - 160 x 72 bits in flops, release register, merge stages.
+     - 176 x 72 bits in flops, release register, merge stages.
      - capture 1, release 1, merge 3
    * - ``hlsc_lead_port``
      - AXI slave of the lead core, with write capture, read order, merge and replay.
@@ -200,16 +200,16 @@ a cycle by state-load index.
 Store buffer
 ------------
 
-``hlsc_store_buf`` is one circular array of 160 entries. An entry is ``hlsc_wr_t`` (address,
+``hlsc_store_buf`` is one circular array of 176 entries. An entry is ``hlsc_wr_t`` (address,
 data, strobe and the illegal-form bit, 69 bits) with valid, held and side-effecting flags.
 The head pointer marks the oldest entry not yet answered, issue the oldest verified entry
 not yet sent, ver[0] to ver[3] the oldest held entry and the three after it, and tail the
 next entry to write. The held, ready, outstanding and total counts are kept in registers,
-so no pointer difference has to wrap at 160. Indexed reads of the array are and-or trees
-over the 160 slots, because the depth is not a power of two.
+so no pointer difference has to wrap at 176. Indexed reads of the array are and-or trees
+over the 176 slots, because the depth is not a power of two.
 
 Capture. A completed lead write is captured whenever an entry is free, so the store buffer
-stalls the write channel only when all 160 are in use. An illegal write is captured with
+stalls the write channel only when all 176 are in use. An illegal write is captured with
 ``bad`` set, so that the compare can flag it at its record.
 
 Write check. The two oldest held entries are offered to the compare from registers. The
@@ -237,7 +237,7 @@ drain, and ``se_busy`` is high while any valid entry is side-effecting.
 Merge. ``hlsc_store_buf_merge`` returns a snapshot three cycles after the request:
 
 1. Address compare. The word address is compared with each valid legal entry, per byte
-   lane under its strobe, and with the write captured in the same cycle. The 4 x 160 hit
+   lane under its strobe, and with the write captured in the same cycle. The 4 x 176 hit
    bits are registered.
 2. Youngest select. Per lane, a balanced tree finds the highest hit below the tail and the
    highest at or above it. Entries below the tail are younger, so that half wins.
@@ -270,11 +270,12 @@ queue. During a rollback halt writes are accepted, answered and dropped, so the 
 cannot hold up a halt.
 
 Read side. Eight slots hold the accepted reads until their last R beat is taken. A read is
-accepted while a slot is free, in lockstep while a load-queue entry is free, and for a new
-side-effecting read while a retained entry is free. At acceptance a slot is marked send (to
-the interconnect), error (an illegal form, answered SLVERR here), replay (answered from a
-retained entry during a replay) or drop (accepted during a rollback halt, answered OKAY
-with data 0).
+accepted while a slot is free, while the open reads and the orphans together number fewer
+than 16, in lockstep while a load-queue entry is free, and for a new side-effecting read
+while a retained entry is free. No read is accepted while a resync drains. At acceptance a
+slot is marked send (to the interconnect), error (an illegal form, answered SLVERR here),
+replay (answered from a retained entry during a replay) or drop (accepted during any halt,
+answered OKAY with data 0 and never sent).
 
 Reads are presented to the mux in acceptance order. With nothing older waiting, a read is
 presented in the cycle it is accepted and reaches ``m_axi_ar*`` in the next cycle. An
@@ -363,10 +364,12 @@ Interrupt synchronizer
 event delivery, and computes the trailing fence.
 
 Presentation. A line reaches ``lead_irq`` through two synchronizer flops and one output
-register, and line 4 is IRQ_STATUS.WERR. A synchronized NMI edge sets the presented latch,
-which clears when ``trace_in`` shows the lead's NMI trap record. In lockstep the lines and
-NMI are masked towards the lead while the log holds six or more entries, during a halt and
-during a replay.
+register, and line 4 is IRQ_STATUS.WERR. A synchronized NMI edge raises a two-bit pending
+count, which drops when the lead's NMI trap record appears on the lead commit port (seen
+through ``peek_rec``), so ``lead_nmi`` is low from the next cycle. An NMI trap taken during a
+replay never lowers the count, and NMI events dropped at an early replay end raise it. In
+lockstep the lines and NMI are masked towards the lead while the log holds six or more
+entries, during a halt and during a replay.
 
 Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
 (leaves at verification), tptr (next for the trailing core), mptr (next to match in a
@@ -376,18 +379,23 @@ WFI followed by a record that is not an interrupt trap appends a wake event with
 the lines presented to the lead in between. Up to two events are appended a cycle. An entry
 leaves when a later record is verified and the trailing core has taken it.
 
-Delivery steps through hold, line and open. In hold the fence stays at S. Once the core has
-retired S, the line or NMI is driven from the next cycle, and one cycle later the fence opens
-to S + 1. When record S + 1 reaches the core's ``trace_in`` the line drops and the fence
-follows the lead again, or enters the line step of the next event at once when the core
-already stands at it. The trailing core only gets events that the lead has passed.
+Delivery steps through hold and open. In hold the fence stays at S. Once the core has
+retired S, the line or NMI is driven and the fence opens to exactly S + 1 in the same
+cycle, which the core may use because it decides from the inputs of that cycle. When
+record S + 1 reaches the core's ``trace_in`` the line drops and the fence follows the lead
+again, or opens for the next event at once when the core already stands at it. The
+trailing core only gets events that the lead has passed, and it can lag by L - 2 cycles at
+every event without missing its cut-off.
 
 Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
 a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence
-follows a lead retirement one cycle later. While a line or the NMI is presented to the lead
-the bound is ``last_seq`` instead, one cycle older. The lead can take an interrupt only in
-such a cycle, and its event reaches the log only when the trap record leaves ``trace_in``,
-so the extra cycle keeps the trailing core from retiring S + 1 before the event exists.
+follows a lead retirement one cycle later. ``trace_in`` also shows the classified records of
+the lead commit port (``peek_valid``, ``peek_rec``), and a trap or post-WFI record there
+lowers the bound to the number before it, so the fence never passes an event that has not
+reached the log yet. The log entries at the match pointer are prefetched into a three-entry
+window, so the trailing side reads flops only. In the cycle before the halt requests rise
+(``halt_next`` from the recovery sequencer) the fence closes at ``trail_last`` and keeps that
+number until the requests fall, across the reload of the trace counters.
 
 Replay. After a rollback mptr, rptr and tptr restart at head, and the lead records are
 matched against the kept events. A departure ends the replay early and is reported to the
@@ -395,7 +403,7 @@ recovery sequencer. The lead fence request (``evt_hold``, ``evt_seq``) stops the
 kept event, and the same three steps deliver it. Both outcomes of the lead port in a cycle
 are prepared and the event-number compare only selects one, which keeps the fence path
 short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
-events sets the presented latch again.
+events raises the pending count again.
 
 Recovery
 --------
@@ -420,8 +428,8 @@ and h, the first cycle in which both ``halted`` inputs are high:
      - The fault manager's rollback pulse arrives and the next state is HALT.
    * - D + 2
      - HALT
-     - Both ``halt_req`` rise, the lead fence closes and discard is asserted. The
-       trailing fence closes at ``trail_last`` one cycle later.
+     - Both ``halt_req`` rise, both fences close at the cores' last numbers and discard is
+       asserted.
    * - h + 1
      - FLUSH
      - The store buffer is cut, both FIFOs are emptied, the logs rewind, and the next
@@ -436,7 +444,7 @@ and h, the first cycle in which both ``halted`` inputs are high:
      - Both ``halt_req`` fall and the fences are set for the new state.
 
 The lead fence closes at ``peek_last_seq`` of the closing cycle for a halt, a resync drain,
-``shim_full`` or ``sb_full``. During a replay it follows the event hold of the interrupt
+``shim_full`` or ``sb_full``, and keeps the number it closed at for the whole halt. During a replay it follows the event hold of the interrupt
 synchronizer. It is registered once, so a fence computed from the commit port of cycle c
 binds the lead in c + 1. It is closed in reset and open from the first cycle after it.
 
@@ -455,6 +463,9 @@ Hazards:
 - The halt timeout counts from the rise of ``halt_req`` and is reported 64 cycles after it.
   The fault manager then sets the safe state.
 - A fault during REPLAY starts a new rollback, whose flush rewinds the logs again.
+- The replay also ends early, with a replay fault, when the lead retires record E + 64 while
+  retained reads or events are left, or retires nothing for 64 cycles while a logged event
+  alone holds its fence and no accepted read waits for its record.
 - In SAFE ``halt_req`` and discard stay high, and one flush is issued once both cores are
   halted or the halt has timed out.
 
@@ -527,8 +538,9 @@ None of the figures below has been measured yet.
      - To be measured by ``make test`` (``unit_rec_fifo_s1``, ``unit_rec_fifo_s2``).
    * - store-buffer capacity
      - 128 entries.
-     - 160 entries. At L = 256 about 127 are held and the rest covers the release window.
-       The write channel stalls only when all 160 are in use.
+     - 176 entries. At L = 256 about 128 are held and the rest covers the release window,
+       up to a write round trip of about 80 cycles. The write channel stalls only when all
+       176 are in use.
      - To be measured by ``make test`` (``unit_store_buf_s1``, ``unit_store_buf_s2``,
        ``test_store_burst_l256``).
    * - load-queue capacity
