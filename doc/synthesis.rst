@@ -47,17 +47,17 @@ Synthesis does not time hold.
    * - Figure
      - Value
    * - Cells (registers)
-     - 149,175 (26,645)
+     - 157,485 (27,967)
    * - Area, cells and macros
-     - 30,545 um2
+     - 31,637 um2
    * - Register-file macros
      - 36
    * - Worst negative slack
-     - -256.0 ps
+     - 0 ps (worst slack +68.8 ps)
    * - Total negative slack
-     - -4,447.9 ps
+     - 0 ps
    * - Failing endpoints
-     - 28, all in ``u_irq_sync``
+     - none
 
 Each record FIFO holds its two banks in 16 macros (two rows of 128 words by four columns of
 64 bits per bank), and the load queue holds its 256 entries in four (two rows by two
@@ -77,88 +77,88 @@ pins. Paths that start in another unit are counted where they end.
      - Worst slack (ps)
      - Worst path
    * - ``u_trace_lead``
-     - 1,980
-     - 272.3
+     - 2,132
+     - 286.3
      - 0
-     - 724.4
+     - 762.6
      - ``lead_cmt_valid`` to ``next_seq_q``
    * - ``u_trace_trail``
-     - 1,960
-     - 271.5
+     - 2,123
+     - 286.2
      - 0
-     - 548.2
+     - 956.6
      - ``trail_cmt_valid`` to ``next_seq_q``
    * - ``u_fifo_lead``
-     - 11,535
-     - 6,177.4
+     - 11,995
+     - 6,188.5
      - 16
-     - 609.7
+     - 442.3
      - ``stage_count_q`` to ``count_q``
    * - ``u_fifo_trail``
-     - 11,534
-     - 6,160.0
+     - 11,475
+     - 6,159.0
      - 16
-     - 526.3
+     - 467.7
      - lead FIFO ``stage_count_q`` to ``count_q``
    * - ``u_compare``
-     - 2,929
-     - 412.3
+     - 2,876
+     - 410.7
      - 0
-     - 845.8
+     - 724.0
      - ``rst_n`` to ``cut_q``
    * - ``u_store_buf``
-     - 81,403
-     - 10,924.6
+     - 89,213
+     - 11,973.9
      - 0
-     - 304.6
-     - lead FIFO ``stage_count_q`` to ``sb_full_q``
+     - 68.8
+     - verify take to ``ver_q``
    * - ``u_lead_port``
-     - 7,916
-     - 1,088.6
+     - 7,947
+     - 1,095.0
      - 0
-     - 311.3
+     - 320.2
      - ``s_lead_araddr`` to ``u_rd.slot_data``
    * - ``u_load_repl``
-     - 10,177
+     - 10,180
      - 2,546.7
      - 4
-     - 385.7
+     - 444.7
      - ``u_log.head_q`` to ``u_log.tail_q``
    * - ``u_axi_mux``
      - 3,243
-     - 480.7
+     - 482.6
      - 0
-     - 573.7
+     - 536.2
      - ``rst_n`` to ``u_r_skid.skid_q``
    * - ``u_irq_sync``
-     - 3,872
-     - 472.1
+     - 3,622
+     - 464.8
      - 0
-     - -256.0
-     - ``mptr_q`` to ``trail_irq_q``
+     - 97.1
+     - ``lead_cmt_valid`` to ``trail_fence_seq_q``
    * - ``u_checkpoint``
-     - 6,322
-     - 933.4
+     - 6,262
+     - 925.6
      - 0
-     - 737.9
+     - 1065.2
      - register file ``mode_act_q`` to ``pc_q``
    * - ``u_recovery``
-     - 1,036
-     - 129.5
+     - 1,146
+     - 143.6
      - 0
-     - 293.7
-     - interrupt synchronizer ``mptr_q`` to ``fence_en_q``
+     - 254.4
+     - lead fence request to ``fence_seq_q``
    * - ``u_fault_mgr``
-     - 1,838
-     - 214.9
+     - 1,856
+     - 215.8
      - 0
-     - 897.6
+     - 797.5
      - ``rst_n`` to ``leak_count_q``
    * - ``u_regs``
-     - 3,412
-     - 460.0
+     - 3,404
+     - 458.0
      - 0
-     - 859.0
+     - 828.6
      - ``s_lead_araddr`` to ``stat_stall_q``
 
 Paths fixed
@@ -175,50 +175,19 @@ Paths fixed
 Paths that miss
 ---------------
 
-All 28 failing endpoints lie in the interrupt synchronizer. Every one starts at the match
-pointer ``mptr_q``, which selects three log entries for the replay walk of the two lead
-slots. The walk decides the next tail and match pointer and the log writes, and the
-trailing side then reads these same-cycle values (``mptr_next``, ``tail_next`` and
-``log_next``) to deliver events and to move the trailing fence.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Endpoint
-     - Slack (ps)
-   * - ``trail_irq_q``
-     - -256.0
-   * - ``trail_nmi_q``
-     - -224.5
-   * - ``trail_fence_seq_q``
-     - -189.6
-   * - ``tptr_q``
-     - -100.7
-   * - ``tstep_q``
-     - -21.5
-
-The recovery sequencer's ``fence_en_q`` ends the same walk through the lead fence request
-and still meets with 293.7 ps.
-
-We propose two changes to the unit's owner, in this order:
-
-- Prefetch the three entries at the match pointer and their retained flags into registers,
-  computed from the next pointer and ``log_next``. The walk then starts at flops instead
-  of an eight-way read, and the cycle behaviour is unchanged.
-- Let the trailing delivery and the trailing fence read the registered log, match pointer
-  and tail. An entry then reaches the trailing side one cycle after the lead logs it. This
-  removes the walk from every failing path, but it moves the cycle in which
-  ``trail_irq`` can rise when the trailing core already waits at the event's number, and
-  the trailing fence must then hold the trailing core one record earlier for that cycle.
-  It needs the owner's check against the interrupt delivery rules of the interface
-  specification before it is taken.
+None. The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths
+from the replay match pointer through the log walk to the trailing outputs. The log entries
+at the match pointer are now prefetched into a three-entry window register, so the trailing
+side reads flops only, and the unit meets the clock with 97.1 ps to spare. The store
+buffer's verified pointer, fed by the compare's take request, is now the closest path at
+68.8 ps.
 
 What was run
 ------------
 
-- ``make synth`` on the whole design, which also wrote the figures above.
-- ``make lint-rtl`` and ``make elab`` after the change to the register file, both clean
-  for that unit. No unit test of the register file is in the suite yet.
+- ``make synth`` on the whole design, which wrote the figures above.
+- ``make lint`` and ``make elab`` after each timing change, both clean, and the unit and
+  top-level tests of the changed units.
 
 What was not run:
 
