@@ -1177,8 +1177,6 @@ The replay ends early, counting one replay fault, when:
 - The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead traps at
   S + 1 of a wake event.
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
-- The lead retires its eighth load-class record numbered after E while a retained entry is
-  left.
 - The lead retires record E + 64 while a retained entry or an event is left.
 - The lead retires nothing for 64 consecutive cycles in which a logged event alone closes
   its fence (no halt or limit) and every read accepted from it since the last flush has
