@@ -116,11 +116,19 @@ def read_exclusions(path, errors):
 
 
 def read_names(path):
+    """Cover points, each with the reason it is known to be unhit, or None."""
     names = []
     for raw in path.read_text().splitlines():
         line = raw.split("#", 1)[0].strip()
-        if line:
-            names.append(line)
+        if not line:
+            continue
+        if line.startswith("known-unhit "):
+            name, _, reason = line[len("known-unhit "):].strip().partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}: known-unhit {name} needs a reason")
+            names.append((name, reason.strip()))
+        else:
+            names.append((line, None))
     return names
 
 
@@ -308,13 +316,22 @@ def report(figures, cover_counts, names, exclusions, excluded, errors):
 
     rows.append("")
     missed = []
-    for name in names:
-        if name not in cover_counts:
+    known = []
+    for name, reason in names:
+        hit = cover_counts.get(name, 0) > 0
+        if reason is not None:
+            if hit:
+                errors.append(f"{name} is listed as known unhit, yet it was hit")
+            else:
+                known.append(f"  {name} (known unhit: {reason})")
+        elif name not in cover_counts:
             missed.append(f"  {name} (not in the database)")
-        elif cover_counts[name] == 0:
+        elif not hit:
             missed.append(f"  {name}")
-    rows.append(f"cover points: {len(names) - len(missed)} of {len(names)} hit")
+    hit_count = len(names) - len(missed) - len(known)
+    rows.append(f"cover points: {hit_count} of {len(names)} hit")
     rows.extend(missed)
+    rows.extend(known)
     if missed:
         errors.append(f"{len(missed)} cover points of the test plan were not hit")
     if line_percent < MIN_PERCENT:

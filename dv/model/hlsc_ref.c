@@ -156,6 +156,22 @@ typedef struct {
   int64_t lead_read;
 } retained_t;
 
+/* Split-mode transfer of the trailing core */
+#define SP_MAX 256
+typedef struct {
+  int id;
+  uint32_t addr;
+  int len;
+  int size;
+  uint64_t data;
+  uint32_t strb;
+  int resp;
+  int last;
+  int trail;
+  int legal;
+  int answered;
+} sp_t;
+
 /* TRAILING READS */
 typedef struct {
   int id;
@@ -165,6 +181,7 @@ typedef struct {
   int64_t accepted;
   int64_t lq_no;
   int local;
+  int passed;         /* sent to the interconnect in split mode */
   int beats;
   int checked_addr;
 } tread_t;
@@ -409,7 +426,6 @@ static struct {
   int rollback_rising;       /* a rollback is under way until its halt falls */
   uint16_t replay_end_seq;   /* E */
   int replay;
-  int64_t replay_loads_after_e;
   int replay_e_retired;
   shadow_t shadow;
   uint32_t first_lead_pc;
@@ -474,6 +490,16 @@ static struct {
   int vseq_valid_at_stop;
   uint64_t verify_at_stop;
   int64_t max_lag;
+
+  /* Trailing-core traffic through the master in split mode */
+  struct {
+    sp_t port_aw[SP_MAX], port_w[SP_MAX], wr[SP_MAX], rd[SP_MAX];
+    sp_t m_wr[SP_MAX], m_wbeat[SP_MAX], m_r[SP_MAX], port_r[SP_MAX], m_b[SP_MAX], port_b[SP_MAX];
+    int port_aw_n, port_w_n, wr_n, rd_n, m_wr_n, m_wr_wnext, m_wbeat_n, m_r_n, port_r_n, m_b_n,
+        port_b_n;
+    int local_b;          /* illegal trailing writes answered by the subsystem */
+    int64_t reads, read_answers, writes, write_answers, irq_cycles;
+  } sp;
 
   /* Messages */
   char msg[MSG_RING][256];
@@ -581,6 +607,21 @@ static int region_hit(uint32_t addr) {
 static int lockstep(void) { return m.mode == MODE_DETECT || m.mode == MODE_ROLLBACK; }
 
 static int in_halt(void) { return m.halt.kind != HALT_NONE; }
+
+static void sp_push(sp_t *queue, int *count, sp_t entry) {
+  if (*count >= SP_MAX) {
+    error(REF_CAT_PORT, "split-mode transfer queue of the model overflowed");
+    return;
+  }
+  queue[(*count)++] = entry;
+}
+
+static sp_t sp_pop(sp_t *queue, int *count) {
+  sp_t head = queue[0];
+  memmove(&queue[0], &queue[1], (size_t)(*count - 1) * sizeof(sp_t));
+  (*count)--;
+  return head;
+}
 
 static int halt_drops(void) { return m.halt.kind == HALT_ROLLBACK || m.halt.kind == HALT_SAFE; }
 
@@ -1365,6 +1406,8 @@ static void lead_write_complete(int id, uint32_t addr, int len, int size, uint64
 }
 
 static void release_check_valid(void) {
+  /* Split mode releases without verification and shares AW and W with the trailing core */
+  if (!lockstep()) return;
   if (m.m_awvalid) {
     int64_t s = next_live_store(m.sb_aw_next);
     if (s >= m.sb_tail) error(REF_CAT_GATE, "AW presented on the interconnect with no store to release");
@@ -1726,6 +1769,15 @@ static void trail_read_accept(int id, uint32_t addr, int len, int size) {
   m.trail_reads++;
   if (in_halt() || !lockstep()) {
     t->local = 1;
+    if ((!in_halt() || m.halt.kind == HALT_RESYNC) && len == 0 && size <= 2 && (addr & ((1u << size) - 1u)) == 0) {
+      sp_t entry;
+      memset(&entry, 0, sizeof entry);
+      entry.id = id;
+      entry.addr = addr;
+      entry.size = size;
+      t->passed = 1;
+      sp_push(m.sp.rd, &m.sp.rd_n, entry);
+    }
     return;
   }
   t->lq_no = m.trail_lq_next++;
@@ -1758,7 +1810,15 @@ static void trail_read_beat(int id, uint64_t data, int resp, int last) {
   if (id != t->id) error(REF_CAT_READ, "trailing read answered with RID %d, ARID %d", id, t->id);
   if (last != (t->beats == t->len))
     error(REF_CAT_READ, "trailing read beat %d RLAST %d, ARLEN %d", t->beats, last, t->len);
-  if (t->local) {
+  if (t->passed) {
+    sp_t beat;
+    memset(&beat, 0, sizeof beat);
+    beat.id = id;
+    beat.data = data;
+    beat.resp = resp;
+    beat.last = last;
+    sp_push(m.sp.port_r, &m.sp.port_r_n, beat);
+  } else if (t->local) {
     if (!(in_halt() && m.cycle <= m.halt.rise + 1) && (data != 0 || resp != 0) && lockstep())
       error(REF_CAT_READ, "trailing read answered %016llx resp %d in a halt, expected OKAY and 0",
             (unsigned long long)data, resp);
@@ -2019,7 +2079,6 @@ static void end_halt(void) {
   for (int i = 0; i < m.evt_count; i++) m.evt[i].lead_replay = 1, m.evt[i].lead_done = 0;
   resume_events(loaded_seq);
   m.replay = 1;
-  m.replay_loads_after_e = 0;
   m.replay_e_retired = seq_before(m.replay_end_seq, loaded_seq);
   m.halt.kind = HALT_NONE;
   if (m.replay_e_retired && m.retained_count == 0 && m.evt_count == 0) replay_end(0, "");
@@ -2078,13 +2137,6 @@ static void replay_record(const rec_t *r) {
   if (r->kind == KIND_WFI && event_at(r->seq) < 0) {
     replay_end(r->seq != m.replay_end_seq, "WFI without a logged event");
     return;
-  }
-  if (load_class(r) && seq_before(m.replay_end_seq, r->seq)) {
-    m.replay_loads_after_e++;
-    if (m.replay_loads_after_e >= 8 && replay_pending_retained()) {
-      replay_end(1, "eighth load past the halt with retained reads left");
-      return;
-    }
   }
   if (r->seq == (uint16_t)(m.replay_end_seq + 64u) &&
       (replay_pending_retained() || lead_replay_event() != NULL)) {
@@ -2273,7 +2325,7 @@ static void model_reset(void) {
   m.ctrl_mode = MODE_ROLLBACK;
   m.latency = LAT_RESET;
   m.latency_reg = LAT_RESET;
-  m.wr_timeout = 0x100;
+  m.wr_timeout = 6;
   for (int s = 0; s < NUM_SRC; s++) {
     m.thresh[s] = 4;
     m.leak[s] = 0x400;
@@ -2533,6 +2585,192 @@ static void trail_record(rec_t r) {
   }
 }
 
+/* SPLIT MODE */
+/* Legal trailing accesses go to the master with ID bit 4 set and their answers come back. */
+static void split_trail_port(void) {
+  obs_t *aw = &now_obs.s_aw[1];
+  obs_t *w = &now_obs.s_w[1];
+  sp_t entry;
+  if (aw->valid) {
+    memset(&entry, 0, sizeof entry);
+    entry.id = aw->a;
+    entry.addr = (uint32_t)aw->b;
+    entry.len = aw->c;
+    entry.size = aw->d;
+    sp_push(m.sp.port_aw, &m.sp.port_aw_n, entry);
+  }
+  if (w->valid) {
+    memset(&entry, 0, sizeof entry);
+    entry.data = w->data;
+    entry.strb = (uint32_t)w->a;
+    entry.last = w->b;
+    sp_push(m.sp.port_w, &m.sp.port_w_n, entry);
+  }
+  while (m.sp.port_aw_n > 0 && m.sp.port_w_n > m.sp.port_aw[0].len) {
+    sp_t write = sp_pop(m.sp.port_aw, &m.sp.port_aw_n);
+    sp_t beat = sp_pop(m.sp.port_w, &m.sp.port_w_n);
+    uint32_t bytes = write.size <= 2 ? (1u << write.size) : 0;
+    uint32_t lanes = bytes ? ((1u << bytes) - 1u) << (write.addr & 7u) : 0;
+    for (int extra = 0; extra < write.len; extra++) (void)sp_pop(m.sp.port_w, &m.sp.port_w_n);
+    write.legal = write.len == 0 && bytes != 0 && (write.addr & (bytes - 1u)) == 0 &&
+                  beat.strb == lanes && beat.last;
+    write.data = beat.data;
+    write.strb = beat.strb;
+    if (write.legal) sp_push(m.sp.wr, &m.sp.wr_n, write);
+    else m.sp.local_b++;
+  }
+  if (now_obs.s_b[1].valid) {
+    memset(&entry, 0, sizeof entry);
+    entry.id = now_obs.s_b[1].a;
+    entry.resp = now_obs.s_b[1].b;
+    sp_push(m.sp.port_b, &m.sp.port_b_n, entry);
+  }
+}
+
+static void split_master_ar(obs_t *o) {
+  sp_t read;
+  if (m.sp.rd_n == 0) {
+    error(REF_CAT_PORT, "trailing read of %08x on the interconnect that the trailing core did not make",
+          (uint32_t)o->b);
+    return;
+  }
+  read = sp_pop(m.sp.rd, &m.sp.rd_n);
+  m.sp.reads++;
+  if ((o->a & 0xF) != read.id || (uint32_t)o->b != read.addr || o->c != 0 || o->d != read.size)
+    error(REF_CAT_PORT, "trailing read sent as id %02x addr %08x len %d size %d, the core asked id %x addr %08x size %d",
+          o->a, (uint32_t)o->b, o->c, o->d, read.id, read.addr, read.size);
+}
+
+static void split_master_aw(obs_t *o) {
+  sp_t entry;
+  memset(&entry, 0, sizeof entry);
+  entry.trail = (o->a & 0x10) != 0;
+  entry.id = o->a & 0xF;
+  entry.addr = (uint32_t)o->b;
+  entry.size = o->d;
+  if (entry.trail) {
+    sp_t write;
+    if (m.sp.wr_n == 0) {
+      error(REF_CAT_PORT, "trailing write to %08x on the interconnect that the trailing core did not make",
+            entry.addr);
+      return;
+    }
+    write = sp_pop(m.sp.wr, &m.sp.wr_n);
+    m.sp.writes++;
+    if (entry.id != write.id || entry.addr != write.addr || o->c != 0 || entry.size != write.size)
+      error(REF_CAT_PORT, "trailing write sent as id %x addr %08x len %d size %d, the core wrote id %x addr %08x size %d",
+            entry.id, entry.addr, o->c, entry.size, write.id, write.addr, write.size);
+    entry.data = write.data;
+    entry.strb = write.strb;
+  } else {
+    release_aw(o->a, (uint32_t)o->b, o->c, o->d, o->e, o->f, o->g, o->h, o->i);
+  }
+  sp_push(m.sp.m_wr, &m.sp.m_wr_n, entry);
+}
+
+/* W follows AW order on the master, so each beat belongs to the oldest write without one */
+static void split_master_w(void) {
+  while (m.sp.m_wbeat_n > 0 && m.sp.m_wr_wnext < m.sp.m_wr_n) {
+    sp_t beat = sp_pop(m.sp.m_wbeat, &m.sp.m_wbeat_n);
+    sp_t *entry = &m.sp.m_wr[m.sp.m_wr_wnext++];
+    uint64_t mask = 0;
+    if (!entry->trail) {
+      release_w(beat.data, beat.strb, beat.last);
+      continue;
+    }
+    for (int lane = 0; lane < 8; lane++)
+      if (entry->strb & (1u << lane)) mask |= 0xFFull << (8 * lane);
+    if (beat.strb != entry->strb || (beat.data & mask) != (entry->data & mask) || !beat.last)
+      error(REF_CAT_PORT, "trailing W %016llx/%02x to %08x on the interconnect, the core wrote %016llx/%02x",
+            (unsigned long long)beat.data, beat.strb, entry->addr,
+            (unsigned long long)(entry->data & mask), entry->strb);
+  }
+}
+
+/* The interconnect answers in write order, so applying each write at its response keeps the
+   model's memory in the interconnect's order. */
+static void split_master_b(int id, int resp) {
+  int trail = (id & 0x10) != 0;
+  int n;
+  for (n = 0; n < m.sp.m_wr_n; n++)
+    if (!m.sp.m_wr[n].answered && m.sp.m_wr[n].trail == trail) break;
+  if (n >= m.sp.m_wr_n || n >= m.sp.m_wr_wnext) {
+    error(REF_CAT_PORT, "%s write response on the interconnect with no write sent",
+          trail ? "trailing" : "lead");
+  } else {
+    sp_t *entry = &m.sp.m_wr[n];
+    entry->answered = 1;
+    if (trail) {
+      sp_t answer;
+      if ((resp & 2) == 0 && in_ram(entry->addr))
+        for (int lane = 0; lane < 8; lane++)
+          if (entry->strb & (1u << lane))
+            ram[(entry->addr & ~7u) - RAM_BASE + (uint32_t)lane] =
+                (uint8_t)(entry->data >> (8 * lane));
+      memset(&answer, 0, sizeof answer);
+      answer.id = id & 0xF;
+      answer.resp = resp;
+      sp_push(m.sp.m_b, &m.sp.m_b_n, answer);
+    }
+  }
+  if (!trail) release_b(id, resp);
+  while (m.sp.m_wr_n > 0 && m.sp.m_wr[0].answered && m.sp.m_wr_wnext > 0) {
+    (void)sp_pop(m.sp.m_wr, &m.sp.m_wr_n);
+    m.sp.m_wr_wnext--;
+  }
+}
+
+/* Answers passed back to the trailing core, matched once the master side of the cycle is in */
+static void split_match(void) {
+  while (m.sp.port_r_n > 0) {
+    sp_t seen = sp_pop(m.sp.port_r, &m.sp.port_r_n);
+    sp_t sent;
+    if (m.sp.m_r_n == 0) {
+      error(REF_CAT_READ, "trailing read answered %016llx resp %d before the interconnect answered it",
+            (unsigned long long)seen.data, seen.resp);
+      continue;
+    }
+    sent = sp_pop(m.sp.m_r, &m.sp.m_r_n);
+    m.sp.read_answers++;
+    if (seen.id != sent.id || seen.data != sent.data || seen.resp != sent.resp ||
+        seen.last != sent.last)
+      error(REF_CAT_READ, "trailing read got id %x %016llx resp %d, the interconnect gave id %x %016llx resp %d",
+            seen.id, (unsigned long long)seen.data, seen.resp, sent.id,
+            (unsigned long long)sent.data, sent.resp);
+  }
+  while (m.sp.port_b_n > 0) {
+    sp_t seen = sp_pop(m.sp.port_b, &m.sp.port_b_n);
+    if (m.sp.m_b_n > 0 && m.sp.m_b[0].id == seen.id) {
+      sp_t sent = sp_pop(m.sp.m_b, &m.sp.m_b_n);
+      m.sp.write_answers++;
+      if (seen.resp != sent.resp)
+        error(REF_CAT_PORT, "trailing write response %d, the interconnect gave %d", seen.resp,
+              sent.resp);
+    } else if (m.sp.local_b > 0 && seen.resp == 0) {
+      m.sp.local_b--;
+    } else {
+      error(REF_CAT_PORT, "trailing write response id %x resp %d matches no answer of the interconnect",
+            seen.id, seen.resp);
+    }
+  }
+}
+
+/* Both cores see the synchronized lines unmasked */
+static void split_check_lines(void) {
+  for (int line = 0; line < 4; line++) {
+    uint32_t level = (m.irq_in >> line) & 1u;
+    int settled = 1;
+    for (int back = 0; back <= 4; back++)
+      if (((m.irq_in_hist[(m.cycle - back + HIST) % HIST] >> line) & 1) != level) settled = 0;
+    if (settled && ((m.core_irq[0] >> line) & 1) != level)
+      error(REF_CAT_IRQ, "lead line %d is %d in split mode, irq_in has been %d for 5 cycles", line,
+            (m.core_irq[0] >> line) & 1, level);
+  }
+  if (m.core_irq[1] != m.core_irq[0])
+    error(REF_CAT_IRQ, "split mode lines lead %02x trailing %02x", m.core_irq[0], m.core_irq[1]);
+  if (m.core_irq[0] & m.core_irq[1]) m.sp.irq_cycles++;
+}
+
 /* WRITE CHANNEL ASSEMBLY OF A CORE PORT */
 static void lead_write_channels(void) {
   obs_t *aw = &now_obs.s_aw[0];
@@ -2579,7 +2817,10 @@ static void lead_write_channels(void) {
 static void trail_write_channels(void) {
   obs_t *aw = &now_obs.s_aw[1];
   obs_t *w = &now_obs.s_w[1];
-  if (!lockstep()) return;
+  if (!lockstep()) {
+    if (!in_halt() || m.halt.kind == HALT_RESYNC) split_trail_port();
+    return;
+  }
   if (aw->valid && m.t_aw_count < 64) {
     m.t_aw_id[m.t_aw_count] = aw->a;
     m.t_aw_len[m.t_aw_count] = aw->c;
@@ -2740,6 +2981,7 @@ void hlsc_ref_end(int64_t cycle) {
   if (fall && in_halt()) end_halt();
 
   /* Fences, interrupt presentation and delivery, with the state before this cycle */
+  if (!lockstep() && !in_halt() && !fall && !m.safe) split_check_lines();
   if (lockstep() && !in_halt() && !fall) {
     check_trailing_outputs();
     check_lead_outputs();
@@ -2804,13 +3046,36 @@ void hlsc_ref_end(int64_t cycle) {
     obs_t *o = &now_obs.m_ar;
     if (o->a & 0x10) {
       if (lockstep()) error(REF_CAT_PORT, "trailing read on the interconnect in lockstep");
+      else split_master_ar(o);
     } else {
       lead_read_sent(o->a, (uint32_t)o->b, o->c, o->d, o->e, o->f, o->g, o->h, o->i);
     }
   }
   if (now_obs.m_r.valid && !(now_obs.m_r.a & 0x10))
     lead_read_response(now_obs.m_r.a, now_obs.m_r.data, now_obs.m_r.b, now_obs.m_r.c);
-  if (now_obs.m_aw.valid) {
+  if (now_obs.m_r.valid && (now_obs.m_r.a & 0x10) && !lockstep()) {
+    sp_t beat;
+    memset(&beat, 0, sizeof beat);
+    beat.id = now_obs.m_r.a & 0xF;
+    beat.data = now_obs.m_r.data;
+    beat.resp = now_obs.m_r.b;
+    beat.last = now_obs.m_r.c;
+    sp_push(m.sp.m_r, &m.sp.m_r_n, beat);
+  }
+  if (!lockstep()) {
+    if (now_obs.m_aw.valid) split_master_aw(&now_obs.m_aw);
+    if (now_obs.m_w.valid) {
+      sp_t beat;
+      memset(&beat, 0, sizeof beat);
+      beat.data = now_obs.m_w.data;
+      beat.strb = (uint32_t)now_obs.m_w.a;
+      beat.last = now_obs.m_w.b;
+      sp_push(m.sp.m_wbeat, &m.sp.m_wbeat_n, beat);
+    }
+    split_master_w();
+    if (now_obs.m_b.valid) split_master_b(now_obs.m_b.a, now_obs.m_b.b);
+    split_match();
+  } else if (now_obs.m_aw.valid) {
     obs_t *o = &now_obs.m_aw;
     if (o->a & 0x10) {
       if (lockstep()) error(REF_CAT_PORT, "trailing write on the interconnect in lockstep");
@@ -2818,8 +3083,10 @@ void hlsc_ref_end(int64_t cycle) {
       release_aw(o->a, (uint32_t)o->b, o->c, o->d, o->e, o->f, o->g, o->h, o->i);
     }
   }
-  if (now_obs.m_w.valid) release_w(now_obs.m_w.data, (uint32_t)now_obs.m_w.a, now_obs.m_w.b);
-  if (now_obs.m_b.valid && !(now_obs.m_b.a & 0x10)) release_b(now_obs.m_b.a, now_obs.m_b.b);
+  if (lockstep() && now_obs.m_w.valid)
+    release_w(now_obs.m_w.data, (uint32_t)now_obs.m_w.a, now_obs.m_w.b);
+  if (lockstep() && now_obs.m_b.valid && !(now_obs.m_b.a & 0x10))
+    release_b(now_obs.m_b.a, now_obs.m_b.b);
   if (lockstep() && (!m.m_rready || !m.m_bready))
     error(REF_CAT_PORT, "interconnect RREADY %d BREADY %d in lockstep", m.m_rready, m.m_bready);
   sb_advance_head();
@@ -2907,6 +3174,11 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_LAST_FAULT_MODE: return m.last_fault_mode;
   case REF_N_MAX_LAG: return m.max_lag;
   case REF_N_SB_USED: return sb_occupancy();
+  case REF_N_SPLIT_READS: return m.sp.reads;
+  case REF_N_SPLIT_READ_ANSWERS: return m.sp.read_answers;
+  case REF_N_SPLIT_WRITES: return m.sp.writes;
+  case REF_N_SPLIT_WRITE_ANSWERS: return m.sp.write_answers;
+  case REF_N_SPLIT_IRQ: return m.sp.irq_cycles;
   default: return 0;
   }
 }

@@ -107,6 +107,11 @@ enum hlsc_ref_counter {
   REF_N_LAST_FAULT_MODE,  /* mode in force at that fault */
   REF_N_MAX_LAG,          /* largest trailing lag behind the lead record, in cycles */
   REF_N_SB_USED,          /* store-buffer entries in use */
+  REF_N_SPLIT_READS,      /* trailing reads sent to the interconnect in split mode */
+  REF_N_SPLIT_READ_ANSWERS,
+  REF_N_SPLIT_WRITES,     /* trailing writes sent to the interconnect in split mode */
+  REF_N_SPLIT_WRITE_ANSWERS,
+  REF_N_SPLIT_IRQ,        /* split-mode cycles with a line high at both cores */
   REF_N_COUNT
 };
 

@@ -21,8 +21,6 @@ module hlsc_tb_irq_gen
   int unsigned      nmi_left;
   int unsigned      nmi_gap;
   bit               nmi_wfi_done;
-  longint unsigned  nmi_pulses;
-  longint unsigned  raises;
 
   initial begin
     irq_in = '0;
@@ -65,7 +63,6 @@ module hlsc_tb_irq_gen
             (rng.below(1000) < knobs.raise_per_mille ||
              (sleep_cycles > knobs.wake_after && rng.chance(20)))) begin
           irq_in[line] = 1'b1;
-          raises++;
         end
       end
 
@@ -83,8 +80,10 @@ module hlsc_tb_irq_gen
         if (knobs.nmi_at_wfi && lead_sleep) nmi_wfi_done = 1'b1;
         nmi_in   = 1'b1;
         nmi_left = rng.range(knobs.nmi_high_min, knobs.nmi_high_max);
-        nmi_pulses++;
       end
+    end else begin
+      irq_in = '0;
+      nmi_in = 1'b0;
     end
   end
 

@@ -319,6 +319,7 @@ module hlsc_tb_monitor
       if (lead.sl_valid[0] && lead.sl_idx[0] == SL_IDX_W'(SL_LAST)) begin
         check_loaded_state("lead");
         check_loaded_state("trail");
+        if (loaded[SL_NMI_ACT][0]) board.nmi_loads++;
         lead_seq  = loaded[SL_SEQ][SEQ_W-1:0];
         trail_seq = loaded[SL_SEQ][SEQ_W-1:0];
         lead_irq_cause.delete();

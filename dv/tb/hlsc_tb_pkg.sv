@@ -95,7 +95,12 @@ package hlsc_tb_pkg;
     N_LAST_FAULT_SRC,
     N_LAST_FAULT_MODE,
     N_MAX_LAG,
-    N_SB_USED
+    N_SB_USED,
+    N_SPLIT_READS,
+    N_SPLIT_READ_ANSWERS,
+    N_SPLIT_WRITES,
+    N_SPLIT_WRITE_ANSWERS,
+    N_SPLIT_IRQ
   } counter_e;
 
   // INTERRUPT STIMULUS
@@ -144,6 +149,7 @@ package hlsc_tb_pkg;
     int unsigned irq_pair_mismatches;
     // State loads whose result the cores were checked against
     int unsigned load_checks;
+    int unsigned nmi_loads;      // loads with NMI-in-service set
     bit          first_cycle_read;
 
     function void check_fifo_once(longint fifo_pops);

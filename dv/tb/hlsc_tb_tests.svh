@@ -773,9 +773,10 @@
     hlsc_tb_irq_knobs irq;
     load_program(nmi_handler(600));
     irq = get_irq_knobs();
-    irq.enable        = 1'b1;
-    irq.nmi_per_mille = 2;
-    irq.seed          = seed;
+    irq.enable          = 1'b1;
+    irq.raise_per_mille = 0;
+    irq.nmi_per_mille   = 2;
+    irq.seed            = seed;
     start();
     device_region();
     transient_faults();
@@ -792,6 +793,7 @@
     drain(256);
     read_status();
     check_memory();
+    expect_that(board.nmi_loads >= 1, "no rollback loaded NMI-in-service");
     finish(1000);
   endtask
 
@@ -906,6 +908,235 @@
     rollback_run(4, 600, 1'b1, 1500, 1'b1);
   endtask
 
+  // MODE CHANGES
+  // Split mode: both cores run free, the trailing core reaches the
+  // interconnect with ID bit 4 set, and nothing is compared.
+  task automatic test_split_traffic();
+    hlsc_tb_irq_knobs irq;
+    logic [31:0]      verify_in;
+    logic [31:0]      verify_out;
+    logic [31:0]      status;
+    longint           verified_split;
+    longint           records_split;
+    gen = new(seed);
+    gen.length   = 6000;
+    gen.mie_mask = 32'h0001_0888;
+    gen.weight[GEN_WFI]       = 0;
+    gen.weight[GEN_LOAD_ERR]  = 4;
+    gen.weight[GEN_STORE_ERR] = 3;
+    gen.random_program();
+    load_program(gen.prog);
+    hlsc_ref_expect_no_faults(1);
+    mem.ar_ready_pct      = 50;
+    mem.aw_ready_pct      = 60;
+    mem.w_ready_pct       = 60;
+    mem.read_latency_max  = 30;
+    mem.write_latency_max = 30;
+    irq = get_irq_knobs();
+    irq.enable          = 1'b1;
+    irq.raise_per_mille = 2;
+    irq.seed            = seed;
+    start();
+    device_region();
+    wait_records(800, 20000);
+
+    // Into split mode
+    resync(64, MODE_SPLIT);
+    reg_read(REG_STATUS, status);
+    expect_that(status[1:0] == MODE_SPLIT, $sformatf("STATUS.MODE %0d after the resync to split",
+                                                    status[1:0]));
+    reg_read(REG_STAT_VERIFY, verify_in);
+    verified_split = model_count(N_VERIFIED);
+    records_split  = model_count(N_LEAD_RECORDS);
+
+    // The trailing core leaves the lead's path, which the compare would flag
+    trail_core.flip_register_bit(int'(T1), 3);
+    trail_core.corrupt_record(FLD_PC, 32'h0000_0010);
+    wait_records(model_count(N_LEAD_RECORDS) + 700, 40000);
+    trail_core.flip_register_bit(int'(T2), 5);
+    trail_core.corrupt_record(FLD_RD_VAL, 32'h0000_0100);
+    wait_records(model_count(N_LEAD_RECORDS) + 800, 40000);
+    reg_read(REG_STAT_VERIFY, verify_out);
+    expect_that(verify_out == verify_in, $sformatf("STAT_VERIFY moved from %0d to %0d in split mode",
+                                                  verify_in, verify_out));
+    expect_that(model_count(N_VERIFIED) == verified_split, "records verified in split mode");
+
+    // Back to lockstep while both cores still store
+    resync(64, MODE_ROLLBACK);
+    reg_read(REG_STATUS, status);
+    expect_that(status[1:0] == MODE_ROLLBACK, $sformatf("STATUS.MODE %0d after the resync back",
+                                                       status[1:0]));
+    expect_that(model_count(N_LEAD_RECORDS) - records_split >= 1500,
+                $sformatf("%0d lead records in split mode",
+                          model_count(N_LEAD_RECORDS) - records_split));
+    expect_that(model_count(N_SPLIT_READS) >= 50,
+                $sformatf("%0d trailing reads sent", model_count(N_SPLIT_READS)));
+    expect_that(model_count(N_SPLIT_WRITES) >= 50,
+                $sformatf("%0d trailing writes sent", model_count(N_SPLIT_WRITES)));
+    expect_that(model_count(N_SPLIT_READ_ANSWERS) == model_count(N_SPLIT_READS),
+                $sformatf("%0d of %0d trailing reads answered", model_count(N_SPLIT_READ_ANSWERS),
+                          model_count(N_SPLIT_READS)));
+    expect_that(model_count(N_SPLIT_WRITE_ANSWERS) == model_count(N_SPLIT_WRITES),
+                $sformatf("%0d of %0d trailing writes answered",
+                          model_count(N_SPLIT_WRITE_ANSWERS), model_count(N_SPLIT_WRITES)));
+    expect_that(model_count(N_SPLIT_IRQ) >= 1, "no interrupt line reached both cores in split mode");
+    notes.push_back($sformatf("split mode: %0d lead records, %0d trailing reads, %0d trailing writes, %0d cycles with a line high",
+                              model_count(N_LEAD_RECORDS) - records_split,
+                              model_count(N_SPLIT_READS), model_count(N_SPLIT_WRITES),
+                              model_count(N_SPLIT_IRQ)));
+
+    // Lockstep again to the end of the program
+    verified_base = model_count(N_VERIFIED);
+    records_base  = model_count(N_LEAD_RECORDS);
+    wait_lead_at_idle(400000);
+    irq.enable = 1'b0;
+    drain(64);
+    read_status();
+    check_all_verified(64);
+    check_memory();
+    expect_that(model_count(N_VERIFIED) - verified_split >= 1000,
+                $sformatf("%0d records verified after split mode",
+                          model_count(N_VERIFIED) - verified_split));
+    expect_that(model_count(N_RESYNCS) == 2, "not every resync completed");
+    finish(1500);
+  endtask
+
+  // Detect-only and rollback swap while traffic runs, with a fault in each
+  task automatic test_mode_swap();
+    logic [31:0] status;
+    longint unsigned start_cycle;
+    random_program(6000, 1'b0);
+    start();
+    device_region();
+    transient_faults();
+    set_mode(MODE_DETECT);
+    wait_records(600, 20000);
+
+    set_mode(MODE_ROLLBACK);
+    cycles(2);
+    reg_read(REG_STATUS, status);
+    expect_that(status[1:0] == MODE_ROLLBACK, $sformatf("STATUS.MODE %0d, expected rollback",
+                                                       status[1:0]));
+    wait_records(model_count(N_LEAD_RECORDS) + 600, 20000);
+    trail_core.corrupt_record(FLD_PC, 32'h0000_0010);
+    wait_rollbacks(1, 20000);
+    expect_that(safe_state === 1'b0, "safe state after a fault in rollback mode");
+    expect_that(model_count(N_LAST_FAULT_MODE) == MODE_ROLLBACK, "fault not taken in rollback mode");
+
+    wait_records(model_count(N_LEAD_RECORDS) + 600, 20000);
+    set_mode(MODE_DETECT);
+    cycles(2);
+    reg_read(REG_STATUS, status);
+    expect_that(status[1:0] == MODE_DETECT, $sformatf("STATUS.MODE %0d, expected detect-only",
+                                                     status[1:0]));
+    wait_records(model_count(N_LEAD_RECORDS) + 600, 20000);
+    trail_core.corrupt_record(FLD_PC, 32'h0000_0010);
+    start_cycle = tb_cycle;
+    while (!safe_state && tb_cycle < start_cycle + 3000) cycles(1);
+    expect_that(safe_state === 1'b1, "no safe state after a fault in detect-only mode");
+    expect_that(model_count(N_LAST_FAULT_MODE) == MODE_DETECT, "fault not taken in detect-only mode");
+    expect_that(model_count(N_LAST_FAULT_SRC) == FSRC_COMPARE,
+                $sformatf("last fault from source %0d", model_count(N_LAST_FAULT_SRC)));
+    expect_that(model_count(N_ROLLBACKS) == 1, $sformatf("%0d rollbacks, expected 1",
+                                                        model_count(N_ROLLBACKS)));
+    cycles(200);
+    read_status();
+    drain(64);
+    check_memory();
+    finish(1500);
+  endtask
+
+  // The trailing core never raises halted after the rollback's halt request
+  task automatic test_halt_timeout();
+    logic [31:0] info;
+    logic [31:0] bucket;
+    longint unsigned start_cycle;
+    random_program(4000, 1'b0);
+    trail_core.knobs.ignore_halt = 1'b1;
+    start();
+    device_region();
+    transient_faults();
+    wait_records(1500, 20000);
+    trail_core.corrupt_record(FLD_PC, 32'h0000_0010);
+
+    // Clear the compare fault's record at the halt request, so the timeout is recorded first
+    start_cycle = tb_cycle;
+    while (!hlsc_tb_top.lead_bus.halt_req && tb_cycle < start_cycle + 3000) cycles(1);
+    expect_that(hlsc_tb_top.lead_bus.halt_req === 1'b1, "no halt request after the fault");
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    expect_that(tb_cycle < start_cycle + 40, "first-fault record cleared too late");
+    while (!safe_state && tb_cycle < start_cycle + 3000) cycles(1);
+    expect_that(safe_state === 1'b1, "safe state not entered");
+    expect_that(trail_core.is_halted() == 1'b0, "trailing core halted");
+    cycles(50);
+    reg_read(REG_FF_INFO, info);
+    expect_that(info[31] && info[26:24] == FSRC_HALTTO,
+                $sformatf("FF_INFO %08x, expected a halt timeout (source %0d)", info, FSRC_HALTTO));
+    reg_read(REG_BUCKET_BASE + 12'(4 * FSRC_HALTTO), bucket);
+    expect_that(bucket[7:0] == 1, $sformatf("halt-timeout bucket %0d", bucket[7:0]));
+    expect_that(model_count(N_ROLLBACKS) == 0, "a rollback completed");
+    read_status();
+    expect_first_fault(FSRC_HALTTO);
+    drain(64);
+    check_memory();
+    finish(1000);
+  endtask
+
+  // A wrong device address on the lead leaves a retained read that the
+  // replay cannot match, so each replay ends early.
+  task automatic test_replay_fault();
+    hlsc_tb_asm  image;
+    logic [31:0] replays;
+    logic [31:0] bucket;
+    longint      verified_after;
+    image = new();
+    emit_vectors(image);
+    emit_init(image, '0, 1'b0);
+    image.li(S3, 120);
+    image.label("round");
+    image.lw(A0, S1, DEV_FIFO_OFFSET);
+    image.label("merge");
+    image.addi(A0, A0, 3);
+    image.sw(A0, S0, 0);
+    image.addi(S0, S0, 4);
+    for (int pad = 0; pad < 12; pad++) image.addi(A1, A1, 1);
+    image.addi(S3, S3, -1);
+    image.bnez(S3, "round");
+    emit_idle(image);
+    load_program(image);
+    start();
+    device_region();
+    transient_faults();
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned start_cycle;
+      wait_records(model_count(N_LEAD_RECORDS) + 150, 20000);
+      start_cycle = tb_cycle;
+      while (lead_core.state().pc != image.addr_of("merge") && tb_cycle < start_cycle + 20000)
+        cycles(1);
+      lead_core.flip_register_bit(int'(S1), 2);
+      wait_rollbacks(round + 1, 40000);
+      start_cycle = tb_cycle;
+      while (model_count(N_REPLAY_FAULTS) < round + 1 && tb_cycle < start_cycle + 20000) cycles(4);
+      expect_that(model_count(N_REPLAY_FAULTS) == round + 1,
+                  $sformatf("%0d replay faults after rollback %0d", model_count(N_REPLAY_FAULTS),
+                            round + 1));
+    end
+    verified_after = model_count(N_VERIFIED);
+    wait_lead_at_idle(300000);
+    drain(64);
+    reg_read(REG_STAT_REPLAY, replays);
+    expect_that(replays == 3, $sformatf("STAT_REPLAY %0d, expected 3", replays));
+    reg_read(REG_BUCKET_BASE + 12'(4 * FSRC_REPLAY), bucket);
+    expect_that(bucket[7:0] == 3, $sformatf("replay bucket %0d, expected 3", bucket[7:0]));
+    read_status();
+    check_memory();
+    expect_that(safe_state === 1'b0, "safe state entered");
+    expect_that(model_count(N_VERIFIED) - verified_after >= 200,
+                $sformatf("%0d records verified after the last replay",
+                          model_count(N_VERIFIED) - verified_after));
+    finish(1000);
+  endtask
+
   // DISPATCH
   task automatic run_test(string name);
     case (name)
@@ -945,6 +1176,10 @@
       "test_nmi_in_service_rollback": test_nmi_in_service_rollback();
       "test_write_stall_detection": test_write_stall_detection();
       "test_resync_stores_in_flight": test_resync_stores_in_flight();
+      "test_split_traffic":         test_split_traffic();
+      "test_mode_swap":             test_mode_swap();
+      "test_halt_timeout":          test_halt_timeout();
+      "test_replay_fault":          test_replay_fault();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
