@@ -6,7 +6,8 @@ recomputing its budgets. Every finding below was fixed in the architecture, and 
 interface specification describes the fixed behaviour. DR-14 to DR-18 come from a second
 review of the amended plan, and DR-19 to DR-29 from a review of the changed plan, which
 worked cases through the specification and the microarchitecture notes. The last column
-follows the tests as they land.
+gives the result of the named test or run in ``make test``, except DR-11, whose load-queue
+assertion runs in every test and whose macro mapping ``make synth`` shows.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +29,7 @@ follows the tests as they land.
        released, and in lockstep every retired record is verified before the halt. Writes
        are dropped only in a rollback.
      - ``test_resync_stores_in_flight``
-     - planned
+     - passes
    * - DR-2
      - A side-effecting read waits behind a held side-effecting store when a fault halts the
        cores. The halt answers it locally, that answer fills its load entry, and after the
@@ -38,7 +39,7 @@ follows the tests as they land.
      - The retained log is cut at the first read that was never sent. A read that was sent
        is kept and filled by its real response.
      - ``test_rollback_se_read_waiting``
-     - planned
+     - passes
    * - DR-3
      - The NMI stays presented until its trap record is verified, so the lead enters the
        NMI handler again at later boundaries and overwrites mepc. The trailing core copies
@@ -47,7 +48,7 @@ follows the tests as they land.
      - A presented latch clears when the lead's NMI trap record reaches ``trace_in``. The
        event log holds the retained copy.
      - ``test_nmi_once`` at L = 8 and L = 256
-     - planned
+     - passes
    * - DR-4
      - Holding the trailing fence at S until trap record S + 1 arrives forbids that record.
        Releasing the fence with the line still high lets the trailing core take the NMI a
@@ -56,7 +57,7 @@ follows the tests as they land.
      - Three-step delivery. The fence holds at S and the line rises, then the fence opens
        to exactly S + 1, and the line drops when record S + 1 arrives.
      - ``test_irq_delivery_stalls``
-     - planned
+     - passes
    * - DR-5
      - At L = 8 a 16-register save retires two stores a cycle, but the port takes one write
        a cycle. The fourteenth write reaches the buffer after its deadline and was flagged
@@ -66,7 +67,7 @@ follows the tests as they land.
        write, or after a timeout counted in cycles with room. The lead fence closes on
        shim occupancy.
      - ``test_store_burst_l8``
-     - planned
+     - passes
    * - DR-6
      - With slow write responses the release queue fills and verified stores stay among the
        held entries. A rollback then discards them, although the shadow has applied them.
@@ -74,7 +75,7 @@ follows the tests as they land.
      - One circular store buffer with release, verified and tail pointers. A rollback cuts
        only at the verified pointer, and verified stores always drain.
      - ``test_rollback_sb_full_werr``
-     - planned
+     - passes
    * - DR-7
      - The lead reads device register B, takes an interrupt, and its handler reads the
        read-to-clear status A. After a fault the event queue was emptied and the line, still
@@ -84,14 +85,14 @@ follows the tests as they land.
      - Events stay in the log until verified and are replayed to the lead at their numbers,
        with its live lines masked. An early end of the replay presents a dropped NMI again.
      - ``test_replay_irq_rtc``
-     - planned
+     - passes
    * - DR-8
      - A read answered with an error retires as a load-access-fault trap, not as a load, so
        load entries were freed against the wrong records and one entry leaked per error.
      - high, wrong data, then a hang
      - A load-access-fault trap counts as a load-class record and frees one entry.
      - ``test_read_error_wrap``
-     - planned
+     - passes
    * - DR-9
      - At L = 256, 128 store entries hold a store at every fourth commit only if an entry is
        free again by t + L. Bursts at the same average rate hold the write channel, and
@@ -101,7 +102,7 @@ follows the tests as they land.
        queue of four. The acceptance test places a store at every fourth commit, and random
        and bursty placement are measured and reported.
      - ``test_throughput_l256``
-     - planned
+     - passes
    * - DR-10
      - A 16-entry release queue cannot carry one store every two cycles. At a 32-cycle write
        round trip a released store lives at least 35 cycles, so 16 entries carry 0.46 stores
@@ -109,16 +110,16 @@ follows the tests as they land.
      - high, acceptance figure missed
      - 32 more entries for verified stores, in one array of 160.
      - ``test_write_roundtrip_48``
-     - planned
+     - passes
    * - DR-11
      - The load queue needed two writes (allocation and fill) and two reads (replay check and
        trailing read) a cycle, and a record was about 261 bits, wider than one macro.
      - medium, not buildable on 1R1W macros
      - Addresses of reads in flight are kept in flops, and each entry is written once at
        fill. The replay check has its own read path. Records are packed into 222 bits.
-     - synthesis run mapping the shim banks and the load queue onto 1R1W macros, and
-       ``test_lq_write_once`` (assertion)
-     - planned
+     - ``make synth`` (36 one-read one-write macros) and the assertion ``a_write_once``
+       of the load-replication checker in every test
+     - passes
    * - DR-12
      - A cell-monitor read with 150 cycles still to go at the fault makes the rollback last
        at least 181 cycles, because the halt waits for it.
@@ -126,7 +127,7 @@ follows the tests as they land.
      - The halt answers open reads at once. The late response fills its retained entry in
        the background.
      - ``test_rollback_slow_device``
-     - planned
+     - passes
    * - DR-13
      - A cut-off 4 cycles before the deadline and a fence that reacts in 2 cycles leave a
        3-cycle window at L = 8, so records that are in time are flagged as timing faults.
@@ -134,7 +135,7 @@ follows the tests as they land.
      - A bypass brings the cut-off to one cycle before the deadline, and the trailing fence
        reacts in one cycle.
      - ``test_l8_trailing_stalls``
-     - planned
+     - passes
    * - DR-14
      - An ordinary read sent before a rollback took a merge snapshot that included a store
        the rollback then discarded. Its late response, merged with that store, answered the
@@ -143,7 +144,7 @@ follows the tests as they land.
      - Responses to ordinary reads sent before a rollback are discarded, and the replay
        reissues every ordinary read with a new merge.
      - ``test_late_read_after_rollback``
-     - planned
+     - passes
    * - DR-15
      - During a replay the lead reaches a WFI that the faulty path never executed, so no
        event is logged for it. Its live lines are masked, and it sleeps for good.
@@ -152,7 +153,7 @@ follows the tests as they land.
        The end counts as a replay fault unless the WFI is the last record retired before
        the halt.
      - ``test_replay_wfi``
-     - planned
+     - fails, known issue
    * - DR-16
      - A corrupted address on an ordinary load ended the replay, because every read was
        matched against the log. The side-effecting reads after it were then reissued.
@@ -160,7 +161,7 @@ follows the tests as they land.
      - Only side-effecting reads are matched, in order, against the retained side-effecting
        reads. Ordinary reads are always reissued and never end the replay.
      - ``test_replay_addr_mismatch``
-     - planned
+     - passes
    * - DR-17
      - The NMI-in-service state was not part of the checkpoint. After a rollback into an NMI
        handler a core can accept a nested NMI and overwrite mepc.
@@ -168,7 +169,7 @@ follows the tests as they land.
      - The checkpoint follows the bit from verified NMI trap and MRET records and loads it
        with the rest of the state.
      - ``test_nmi_in_service_rollback``
-     - planned
+     - passes
    * - DR-18
      - The interconnect stalls writes, the store buffer fills with verified stores, and the
        lead's next write finds no room. The hold on its store does not count without room,
@@ -178,7 +179,7 @@ follows the tests as they land.
        to be written, plus 8. Every retired store's write then finds room, and a hold ends
        or times out.
      - ``test_write_stall_detection``
-     - planned
+     - passes
    * - DR-19
      - At L = 256 with a store every two cycles and a 48-cycle write round trip about 154
        entries are in use, while 160 entries with the fence margin of 8 close the lead fence
@@ -187,7 +188,7 @@ follows the tests as they land.
      - The store buffer has 176 entries, which moves the limit to a write round trip of
        about 80 cycles.
      - ``test_write_roundtrip_48``
-     - planned
+     - passes
    * - DR-20
      - A record behind a store whose write is late is evaluated only when the hold ends. A
        hold could last WR_TIMEOUT cycles, up to 16,383, so a divergence on that record could
@@ -197,7 +198,7 @@ follows the tests as they land.
        retires, so no hold occurs at a legal latency. WR_TIMEOUT resets to 6, so a late lead
        write becomes a lead-bus fault and a fault behind it still shows by D + 8.
      - ``test_detect_latency``
-     - planned
+     - passes
    * - DR-21
      - The lead takes NMI 1, a second NMI edge sets the latch while the handler runs, and a
        rollback replays NMI 1. Its trap record cleared the latch, so NMI 2 was lost. An
@@ -206,7 +207,7 @@ follows the tests as they land.
      - A delivered NMI trap never clears the latch during a replay, and a small pending
        count keeps a dropped NMI apart from a latched one.
      - ``unit_irq_sync`` NMI replay case
-     - planned
+     - passes
    * - DR-22
      - Writes dropped during a halt were never captured, so the count of retired but
        unwritten stores grew by up to six per rollback and the lead fence finally stayed
@@ -215,7 +216,7 @@ follows the tests as they land.
      - high, hang
      - Both counts restart at every flush, rollback and resync alike.
      - ``unit_store_buf``, ``unit_lead_path``
-     - planned
+     - passes
    * - DR-23
      - A corrupted base pointer fills the retained log with 16 kept side-effecting reads. In
        the replay the correct read does not match, needs a free entry as a new read, and is
@@ -224,7 +225,7 @@ follows the tests as they land.
      - Match or miss is decided on the presented read, before the free-entry check, and a
        miss drops the kept entries.
      - ``unit_lead_path`` full-log miss case
-     - planned
+     - passes
    * - DR-24
      - With 300-cycle reads, two rollbacks in a row leave 16 orphaned reads in flight. A
        17th read without bookkeeping would take an orphan's response.
@@ -232,14 +233,14 @@ follows the tests as they land.
      - Every orphan keeps its in-flight entry until its response returns, and acceptance
        waits for a free entry.
      - ``unit_lead_path`` double-rollback case
-     - planned
+     - passes
    * - DR-25
      - Delivery raised the line one cycle before it opened the fence to S + 1. At L = 8 a
        trailing core lagging by six cycles then retired the trap record after its cut-off.
      - medium, false timing fault
      - The line rises and the fence opens to S + 1 in the same cycle.
      - ``test_l8_trailing_stalls``, ``unit_irq_sync_lat8``
-     - planned
+     - passes
    * - DR-26
      - The design counted the write timeout in cycles with store-buffer room and the
        specification in cycles in which the write channel could accept a write.
@@ -247,7 +248,7 @@ follows the tests as they land.
      - The specification counts cycles with a free store-buffer entry, as the design does,
        and the core contract keeps BREADY high.
      - ``unit_compare_hold``
-     - planned
+     - passes
    * - DR-27
      - After a rollback the correct path may never read the retained device entry and never
        sleep, or it may sleep at an event with a line its mie does not enable. The replay
@@ -256,7 +257,7 @@ follows the tests as they land.
      - The replay ends with a replay fault when the lead retires record E + 64 with entries
        or events left, or after 64 cycles held at an event.
      - ``unit_irq_sync`` progress case
-     - planned
+     - passes
    * - DR-28
      - The read path added three cycles, not two, when the interconnect answered in the
        cycle after the address handshake.
@@ -264,7 +265,7 @@ follows the tests as they land.
      - The specification gives both figures. The interconnect port passes lead read data
        through when its buffer is empty.
      - ``unit_lead_path``
-     - planned
+     - passes
    * - DR-29
      - A change from rollback to detect-only mode during a replay left the replay end rules
        undefined.
@@ -272,4 +273,4 @@ follows the tests as they land.
      - The end rules run in every mode, and a replay fault in detect-only mode sets the safe
        state.
      - ``unit_irq_sync``
-     - planned
+     - passes
