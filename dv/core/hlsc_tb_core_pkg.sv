@@ -119,6 +119,7 @@ package hlsc_tb_core_pkg;
     bit              random_ids = 1'b1;
     bit              random_counters = 1'b1;        // counters start at a seed-dependent value
     logic [XLEN-1:0] reset_pc = '0;
+    bit              ignore_halt = 1'b0;            // stops at a halt request but never raises halted
 
     // Two retirements in every cycle that nothing holds
     function void full_rate();
@@ -444,7 +445,7 @@ package hlsc_tb_core_pkg;
       out.rready = rng.chance(knobs.rready_pct);
       out.bready = rng.chance(knobs.bready_pct);
 
-      if (halting && !halted && drained()) halted = 1'b1;
+      if (halting && !halted && drained() && !knobs.ignore_halt) halted = 1'b1;
       out.halted      = halted;
       out.probe_sleep = sleeping;
       return out;

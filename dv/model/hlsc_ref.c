@@ -123,6 +123,8 @@ typedef struct {
   int beats;
   int done;
   int64_t lq_no;      /* load-queue entry, -1 in split mode or a halt */
+  int split_alt_known; /* split mode: merged with the stores unanswered at acceptance */
+  uint64_t split_alt_data;
   int real_known;     /* interconnect answer, unmerged */
   uint64_t real_data;
   int real_resp;
@@ -498,6 +500,8 @@ static struct {
     int port_aw_n, port_w_n, wr_n, rd_n, m_wr_n, m_wr_wnext, m_wbeat_n, m_r_n, port_r_n, m_b_n,
         port_b_n;
     int local_b;          /* illegal trailing writes answered by the subsystem */
+    struct { uint32_t addr; uint32_t strb; uint32_t data; int64_t answered_at; } recent[16];
+    int64_t recent_n;     /* lead stores answered, newest last */
     int64_t reads, read_answers, writes, write_answers, irq_cycles;
   } sp;
 
@@ -1361,6 +1365,32 @@ static uint32_t merge_word(uint32_t addr, uint32_t word) {
   return word;
 }
 
+/* In split mode a trailing write can change memory under an answered lead store, so the
+   store's bytes still count if the merge snapshot, taken up to three cycles after the
+   acceptance, found it in the buffer. A store answered in the cycle before the acceptance
+   is counted as still there, because the entry leaves on the edge after its response. */
+static uint32_t merge_word_at(uint32_t addr, uint32_t word, int64_t accepted) {
+  int64_t first = m.sp.recent_n > 16 ? m.sp.recent_n - 16 : 0;
+  for (int64_t n = first; n < m.sp.recent_n; n++) {
+    int at = (int)(n % 16);
+    if (m.sp.recent[at].answered_at + 1 < accepted) continue;
+    if ((m.sp.recent[at].addr & ~3u) != (addr & ~3u)) continue;
+    for (int lane = 0; lane < 4; lane++)
+      if (m.sp.recent[at].strb & (1u << lane))
+        word = (word & ~(0xFFu << (8 * lane))) | (m.sp.recent[at].data & (0xFFu << (8 * lane)));
+  }
+  for (int64_t s = m.sb_head; s < m.sb_tail; s++) {
+    store_t *st = &m.sb[s % SB_RING];
+    if (st->discarded || st->bad || st->entered > accepted + 3) continue;
+    if (st->answered && st->answered_at + 1 < accepted) continue;
+    if ((st->addr & ~3u) != (addr & ~3u)) continue;
+    for (int lane = 0; lane < 4; lane++)
+      if (st->strb & (1u << lane))
+        word = (word & ~(0xFFu << (8 * lane))) | (st->data & (0xFFu << (8 * lane)));
+  }
+  return word;
+}
+
 static int se_store_waiting(void) {
   for (int64_t s = m.sb_head; s < m.sb_tail; s++) {
     store_t *st = &m.sb[s % SB_RING];
@@ -1483,6 +1513,13 @@ static void release_b(int id, int resp) {
   if (id != 0) error(REF_CAT_PORT, "write response ID %d for a lead store", id);
   st->answered = 1;
   st->answered_at = m.cycle;
+  if (!lockstep()) {
+    int at = (int)(m.sp.recent_n++ % 16);
+    m.sp.recent[at].addr = st->addr;
+    m.sp.recent[at].strb = st->strb;
+    m.sp.recent[at].data = st->data;
+    m.sp.recent[at].answered_at = m.cycle;
+  }
   trace("store %08x answered resp %d", st->addr, resp);
   m.answered++;
   if ((resp & 2) == 0 && in_ram(st->addr)) {
@@ -1688,6 +1725,12 @@ static void lead_read_response(int id, uint64_t data, int resp, int last) {
   trace("interconnect R %016llx resp %d", (unsigned long long)data, resp);
   if (id != 0 || !last) error(REF_CAT_PORT, "interconnect read response id %d last %d", id, last);
   word = (r->addr & 4u) ? (uint32_t)(data >> 32) : (uint32_t)data;
+  r->split_alt_known = 0;
+  if (!lockstep() && !(resp & 2) && !r->se) {
+    uint32_t alt = merge_word_at(r->addr, word, r->accepted);
+    r->split_alt_known = 1;
+    r->split_alt_data = (r->addr & 4u) ? (uint64_t)alt << 32 : (uint64_t)alt;
+  }
   if (resp & 2) word = 0;
   else if (!r->se) word = merge_word(r->addr, word);
   answer = (r->addr & 4u) ? (uint64_t)word << 32 : (uint64_t)word;
@@ -1720,7 +1763,8 @@ static void lead_read_beat(int id, uint64_t data, int resp, int last) {
        the real one */
     int halt_edge = in_halt() && m.cycle <= m.halt.rise + 1 && r->alt_known &&
                     data == r->alt_data && resp == r->alt_resp;
-    if (!halt_edge)
+    int split_snapshot = r->split_alt_known && data == r->split_alt_data && resp == r->resp;
+    if (!halt_edge && !split_snapshot)
       error(REF_CAT_READ, "lead read of %08x got %016llx resp %d, expected %016llx resp %d",
             r->addr, (unsigned long long)data, resp, (unsigned long long)r->data, r->resp);
   }
@@ -2509,6 +2553,7 @@ static void lead_record(rec_t r) {
   }
 
   if (!lockstep()) {
+    if (r.kind == KIND_STORE) m.store_records++;
     shadow_apply(&r);
     m.last_vseq = r.seq;
     m.last_vseq_valid = 1;
