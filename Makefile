@@ -13,7 +13,7 @@ SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 
 .PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab mutants coverage formal synth model clean
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage formal
 
 # LINT
 lint: lint-rtl lint-asap7 lint-chk
