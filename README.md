@@ -88,8 +88,8 @@ are the customer's.
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
 The regression (`make test`) runs every unit, core-model and top-level test under the
-simulator and under Verilator. Layout (`make pnr`), equivalence of the netlist and
-gate-level simulation were not run, so no figure of them is given.
+simulator and under Verilator. Layout, equivalence of the netlist and gate-level
+simulation were not run, so no figure of them is given.
 
 ## Known issues
 
@@ -132,6 +132,6 @@ probe or by reasoning, with its reason.
   is verified in the cycle of a flush, so it is probably equivalent there.
 - The protocol models leave out timing and deadlines, NMIs, wake events, write errors,
   modes and the safe state, wraparound and byte lanes.
-- Layout (`make pnr`), equivalence of the netlists, hold timing, the fast corner and
-  gate-level simulation were not run. The design has about 157,000 cells, so layout must
-  go unit by unit from the one configuration in `syn/layout/`.
+- There is no `make pnr` target yet, and layout, equivalence of the netlists, hold timing,
+  the fast corner and gate-level simulation were not run. The design has about 157,000
+  cells, so layout must go unit by unit from the one configuration in `syn/layout/`.
