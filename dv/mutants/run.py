@@ -149,7 +149,7 @@ def main():
     parser = argparse.ArgumentParser(
         description="Apply each one-line fault of the mutant table to a copy of the tree and "
                     "run the test named in its row.")
-    parser.add_argument("--build", required=True, help="folder for the copies, outside the tree")
+    parser.add_argument("--build", required=True, help="folder for the copies, outside the tree or in its build folder")
     parser.add_argument("--table", default=str(draw.TABLE))
     parser.add_argument("--jobs", "-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one run, s")
@@ -161,8 +161,10 @@ def main():
     args = parser.parse_args()
 
     build = pathlib.Path(args.build).resolve()
-    if build == ROOT or ROOT in build.parents:
-        parser.error("the build folder must lie outside the tree")
+    # The copies leave out the tree's own build folder, so only that part of the tree is safe
+    inside = build == ROOT or ROOT in build.parents
+    if inside and not (build == ROOT / "build" or (ROOT / "build") in build.parents):
+        parser.error("the build folder must lie outside the tree or in its build folder")
     build.mkdir(parents=True, exist_ok=True)
 
     table, _ = draw.read_table(pathlib.Path(args.table))
