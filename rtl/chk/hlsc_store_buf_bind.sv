@@ -1,5 +1,7 @@
 // Checker binding for the store buffer.
-bind hlsc_store_buf hlsc_store_buf_chk u_store_buf_chk (
+bind hlsc_store_buf hlsc_store_buf_chk #(
+    .DEPTH(DEPTH)
+) u_store_buf_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .mode           (cfg.cfg.mode),

@@ -1,72 +1,77 @@
 // Assertions on the store buffer handshakes, pointers and entry states.
 module hlsc_store_buf_chk
   import hlsc_pkg::*;
-(
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input mode_e                                      mode,
-    input logic                                       flush,
-    input logic                                       sbw_valid,
-    input logic                                       sbw_ready,
-    input logic                                       merge_req,
-    input logic                                       merge_rsp_valid,
-    input logic        [           3:0]               merge_rsp_mask,
-    input logic        [      XLEN-1:0]               merge_rsp_data,
-    input logic                                       merge_se_busy,
-    input logic        [           1:0]               wchk_valid,
-    input hlsc_wr_t    [           1:0]               wchk_ent,
-    input logic                                       wchk_room,
-    input logic        [           1:0]               wchk_take,
-    input logic                                       wr_req_valid,
-    input logic                                       wr_req_ready,
-    input logic        [    ADDR_W-1:0]               wr_req_addr,
-    input logic        [           2:0]               wr_req_size,
-    input logic        [AXI_DATA_W-1:0]               wr_req_data,
-    input logic        [AXI_STRB_W-1:0]               wr_req_strb,
-    input logic                                       wr_rsp_valid,
-    input logic        [           1:0]               wr_rsp_resp,
-    input logic                                       werr_valid,
-    input logic        [           1:0]               werr_resp,
-    input logic                                       sb_full,
-    input logic                                       sb_empty,
-    input logic                                       sb_written,
-    input hlsc_wr_t    [  SB_DEPTH-1:0]               ent_q,
-    input logic        [  SB_DEPTH-1:0]               ent_valid_q,
-    input logic        [  SB_DEPTH-1:0]               ent_held_q,
-    input logic        [  SB_DEPTH-1:0]               ent_se_q,
-    input logic        [  SB_PTR_W-1:0]               head_q,
-    input logic        [  SB_PTR_W-1:0]               issue_q,
-    input logic        [           3:0][SB_PTR_W-1:0] ver_q,
-    input logic        [  SB_PTR_W-1:0]               tail_q,
-    input logic        [  SB_CNT_W-1:0]               held_cnt_q,
-    input logic        [  SB_CNT_W-1:0]               ready_cnt_q,
-    input logic        [  SB_CNT_W-1:0]               out_cnt_q,
-    input logic        [  SB_CNT_W-1:0]               total_cnt_q,
-    input logic                                       issue_bad_q,
-    input logic signed [  SB_CNT_W+1:0]               pend_q,
-    input logic                                       load,
-    input logic                                       drop,
-    input logic                                       rsp
+#(
+    parameter int unsigned DEPTH = SB_DEPTH
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input mode_e                                                mode,
+    input logic                                                 flush,
+    input logic                                                 sbw_valid,
+    input logic                                                 sbw_ready,
+    input logic                                                 merge_req,
+    input logic                                                 merge_rsp_valid,
+    input logic        [                3:0]                    merge_rsp_mask,
+    input logic        [           XLEN-1:0]                    merge_rsp_data,
+    input logic                                                 merge_se_busy,
+    input logic        [                1:0]                    wchk_valid,
+    input hlsc_wr_t    [                1:0]                    wchk_ent,
+    input logic                                                 wchk_room,
+    input logic        [                1:0]                    wchk_take,
+    input logic                                                 wr_req_valid,
+    input logic                                                 wr_req_ready,
+    input logic        [         ADDR_W-1:0]                    wr_req_addr,
+    input logic        [                2:0]                    wr_req_size,
+    input logic        [     AXI_DATA_W-1:0]                    wr_req_data,
+    input logic        [     AXI_STRB_W-1:0]                    wr_req_strb,
+    input logic                                                 wr_rsp_valid,
+    input logic        [                1:0]                    wr_rsp_resp,
+    input logic                                                 werr_valid,
+    input logic        [                1:0]                    werr_resp,
+    input logic                                                 sb_full,
+    input logic                                                 sb_empty,
+    input logic                                                 sb_written,
+    input hlsc_wr_t    [          DEPTH-1:0]                    ent_q,
+    input logic        [          DEPTH-1:0]                    ent_valid_q,
+    input logic        [          DEPTH-1:0]                    ent_held_q,
+    input logic        [          DEPTH-1:0]                    ent_se_q,
+    input logic        [  $clog2(DEPTH)-1:0]                    head_q,
+    input logic        [  $clog2(DEPTH)-1:0]                    issue_q,
+    input logic        [                3:0][$clog2(DEPTH)-1:0] ver_q,
+    input logic        [  $clog2(DEPTH)-1:0]                    tail_q,
+    input logic        [$clog2(DEPTH+1)-1:0]                    held_cnt_q,
+    input logic        [$clog2(DEPTH+1)-1:0]                    ready_cnt_q,
+    input logic        [$clog2(DEPTH+1)-1:0]                    out_cnt_q,
+    input logic        [$clog2(DEPTH+1)-1:0]                    total_cnt_q,
+    input logic                                                 issue_bad_q,
+    input logic signed [$clog2(DEPTH+1)+1:0]                    pend_q,
+    input logic                                                 load,
+    input logic                                                 drop,
+    input logic                                                 rsp
 );
 
-  typedef logic [SB_PTR_W-1:0] ptr_t;
-  typedef logic [SB_CNT_W:0] num_t;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
-  localparam num_t DEPTH = num_t'(SB_DEPTH);
-  localparam logic signed [SB_CNT_W+1:0] PEND_LIMIT = (SB_CNT_W + 2)'(SB_DEPTH);
-  localparam logic signed [SB_CNT_W+1:0] MARGIN = (SB_CNT_W + 2)'(8);
+  typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [CNT_W:0] num_t;
+
+  localparam num_t FULL = num_t'(DEPTH);
+  localparam logic signed [CNT_W+1:0] PEND_LIMIT = (CNT_W + 2)'(DEPTH);
+  localparam logic signed [CNT_W+1:0] MARGIN = (CNT_W + 2)'(8);
 
   // Slot that lies n entries after ptr
   function automatic ptr_t slot_after(input ptr_t ptr, input num_t n);
     num_t sum;
     sum = num_t'(ptr) + n;
-    while (sum >= DEPTH) sum = sum - DEPTH;
+    while (sum >= FULL) sum = sum - FULL;
     return ptr_t'(sum);
   endfunction
 
   // Slots from first over count entries, wrapping
-  function automatic logic [SB_DEPTH-1:0] band(input ptr_t first, input num_t count);
-    logic [SB_DEPTH-1:0] bits;
+  function automatic logic [DEPTH-1:0] band(input ptr_t first, input num_t count);
+    logic [DEPTH-1:0] bits;
     bits = '0;
     for (num_t n = 0; n < count; n++) bits[slot_after(first, n)] = 1'b1;
     return bits;
@@ -74,13 +79,13 @@ module hlsc_store_buf_chk
 
   num_t total;
   logic split_mode;
-  logic signed [SB_CNT_W+1:0] free_slots;
-  logic [SB_DEPTH-1:0] verified_kept_q;
-  logic [SB_DEPTH-1:0] answered_slot;
+  logic signed [CNT_W+1:0] free_slots;
+  logic [DEPTH-1:0] verified_kept_q;
+  logic [DEPTH-1:0] answered_slot;
 
   assign total = num_t'(held_cnt_q) + num_t'(ready_cnt_q) + num_t'(out_cnt_q);
   assign split_mode = (mode == MODE_SPLIT);
-  assign free_slots = PEND_LIMIT - $signed((SB_CNT_W + 2)'(total));
+  assign free_slots = PEND_LIMIT - $signed((CNT_W + 2)'(total));
 
   always_comb begin
     answered_slot = '0;
@@ -103,7 +108,7 @@ module hlsc_store_buf_chk
 
   // OCCUPANCY AND POINTERS
   a_total_max :
-  assert property (@(posedge clk) disable iff (!rst_n) total <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) total <= FULL);
 
   a_total_kept :
   assert property (@(posedge clk) disable iff (!rst_n) num_t'(total_cnt_q) == total);
@@ -114,8 +119,8 @@ module hlsc_store_buf_chk
 
   a_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      num_t'(head_q) < DEPTH && num_t'(issue_q) < DEPTH && num_t'(tail_q) < DEPTH &&
-      num_t'(ver_q[0]) < DEPTH);
+      num_t'(head_q) < FULL && num_t'(issue_q) < FULL && num_t'(tail_q) < FULL &&
+      num_t'(ver_q[0]) < FULL);
 
   a_ptr_chain :
   assert property (@(posedge clk) disable iff (!rst_n) slot_after(
@@ -158,10 +163,10 @@ module hlsc_store_buf_chk
   assert property (@(posedge clk) disable iff (!rst_n) sbw_ready == wchk_room);
 
   a_no_capture_full :
-  assert property (@(posedge clk) disable iff (!rst_n) sbw_ready |-> total < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) sbw_ready |-> total < FULL);
 
   a_room_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) sbw_ready == (total < DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) sbw_ready == (total < FULL));
 
   // WRITE CHECK
   a_wchk_order :
@@ -169,7 +174,7 @@ module hlsc_store_buf_chk
 
   a_wchk_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wchk_valid[0] == (held_cnt_q != '0) && wchk_valid[1] == (held_cnt_q > SB_CNT_W'(1)));
+      wchk_valid[0] == (held_cnt_q != '0) && wchk_valid[1] == (held_cnt_q > CNT_W'(1)));
 
   a_wchk_ent0 :
   assert property (@(posedge clk) disable iff (!rst_n) wchk_valid[0] |-> wchk_ent[0] == ent_q[ver_q[0]]);
@@ -262,9 +267,9 @@ module hlsc_store_buf_chk
 
   // COVERAGE
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) total == DEPTH);
+  cover property (@(posedge clk) disable iff (!rst_n) total == FULL);
   c_all_held :
-  cover property (@(posedge clk) disable iff (!rst_n) num_t'(held_cnt_q) == DEPTH);
+  cover property (@(posedge clk) disable iff (!rst_n) num_t'(held_cnt_q) == FULL);
   c_flush_with_verified :
   cover property (@(posedge clk) disable iff (!rst_n) flush && ready_cnt_q != '0 && held_cnt_q != '0);
   c_take_two :
