@@ -266,7 +266,8 @@ each have a two-entry queue, so either may lead by two writes. A write completes
 AWLEN + 1 whatever WLAST says, and only its first beat is kept, so a malformed burst does
 not put later writes out of step. The completed write is offered to the store buffer in the
 next cycle with its form and region flag. Its OKAY response is offered in the same cycle
-when nothing older waits, and otherwise waits in a four-entry B queue. During a rollback
+when nothing older waits, and otherwise waits in the capture's four-entry B queue, which
+the trailing side uses for its local answers too. During a rollback
 halt writes are accepted, answered and dropped, so the store buffer cannot hold up a halt.
 
 Read side. Eight slots hold the accepted reads until their last R beat is taken. A read is

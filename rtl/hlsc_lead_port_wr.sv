@@ -12,33 +12,28 @@ module hlsc_lead_port_wr
     output logic            wr_clear  // every accepted write has entered the buffer by now
 );
 
-  localparam int unsigned B_DEPTH = 4;  // responses waiting for BREADY
-  localparam int unsigned B_PTR_W = $clog2(B_DEPTH);
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // CAPTURE
   logic head_done;
   logic head_legal;
-  logic [AXI_ID_W-1:0] head_id;
-  logic [ADDR_W-1:0] head_addr;
   logic [AXI_DATA_W-1:0] head_data;
   logic [AXI_STRB_W-1:0] head_strb;
   logic [1:0] aw_count;
   logic cap_ready;
   logic capture;
   logic cap_se;
+  logic b_room;
+  logic b_fifo_valid;
+  logic [AXI_ID_W-1:0] b_id;
+  logic b_bypass;
+  logic b_push;
 
   // The store buffer keeps no AW attributes, because released stores carry fixed ones. The
   // legality flag already covers length and size, and only forwarding counts complete writes.
   // verilator lint_off UNUSEDSIGNAL
+  hlsc_aw_t head_aw;
   logic [1:0] done_count;
-  logic [7:0] head_len;
-  logic [2:0] head_size;
-  logic [1:0] head_burst;
-  logic head_lock;
-  logic [3:0] head_cache;
-  logic [2:0] head_prot;
-  logic [3:0] head_qos;
   // verilator lint_on UNUSEDSIGNAL
 
   hlsc_wr_capture u_capture (
@@ -48,39 +43,23 @@ module hlsc_lead_port_wr
       .capture   (capture),
       .head_done (head_done),
       .head_legal(head_legal),
-      .head_id   (head_id),
-      .head_addr (head_addr),
-      .head_len  (head_len),
-      .head_size (head_size),
-      .head_burst(head_burst),
-      .head_lock (head_lock),
-      .head_cache(head_cache),
-      .head_prot (head_prot),
-      .head_qos  (head_qos),
+      .head_aw   (head_aw),
       .head_data (head_data),
       .head_strb (head_strb),
       .aw_count  (aw_count),
-      .done_count(done_count)
+      .done_count(done_count),
+      .resp_push (b_push),
+      .resp_room (b_room),
+      .resp_valid(b_fifo_valid),
+      .resp_id   (b_id)
   );
 
-  // RESPONSES
-  logic [B_DEPTH-1:0][AXI_ID_W-1:0] b_mem;
-  logic [B_PTR_W-1:0] b_wr_q;
-  logic [B_PTR_W-1:0] b_rd_q;
-  logic [B_PTR_W:0] b_cnt_q;
-  logic b_room;
-  logic b_fifo_valid;
-  logic b_bypass;
-  logic b_push;
-  logic b_pop;
-
-  assign b_room = (b_cnt_q != (B_PTR_W + 1)'(B_DEPTH));
   assign cap_ready = head_done && b_room;
-  assign capture = cap_ready && (rcv.discard || sbw.ready);
+  assign capture   = cap_ready && (rcv.discard || sbw.ready);
 
   hlsc_lead_port_region u_region (
       .region(cfg.cfg.region),
-      .addr  (head_addr),
+      .addr  (head_aw.addr),
       .hit   (cap_se)
   );
 
@@ -90,42 +69,24 @@ module hlsc_lead_port_wr
   assign sbw.se = cap_se;
 
   always_comb begin
-    sbw.wr.addr = head_addr;
-    sbw.wr.data = head_addr[2] ? head_data[63:32] : head_data[31:0];
-    sbw.wr.strb = head_addr[2] ? head_strb[7:4] : head_strb[3:0];
+    sbw.wr.addr = head_aw.addr;
+    sbw.wr.data = head_aw.addr[2] ? head_data[63:32] : head_data[31:0];
+    sbw.wr.strb = head_aw.addr[2] ? head_strb[7:4] : head_strb[3:0];
     sbw.wr.bad  = !head_legal;
   end
 
   // WRITE RESPONSE
   // The response of a capture is offered in the same cycle when nothing older waits, so a
   // write is answered in the cycle after it completes.
-  assign b_fifo_valid = (b_cnt_q != '0);
   assign b_bypass = capture && !b_fifo_valid;
-  assign b_pop = b_fifo_valid && axi.bready;
   assign b_push = capture && !(b_bypass && axi.bready);
 
   assign axi.bvalid = rst_n && (b_fifo_valid || b_bypass);
-  assign axi.bid = b_fifo_valid ? b_mem[b_rd_q] : (b_bypass ? head_id : '0);
+  assign axi.bid = b_fifo_valid ? b_id : (b_bypass ? head_aw.id : '0);
   assign axi.bresp = RESP_OKAY;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_wr_q  <= '0;
-      b_rd_q  <= '0;
-      b_cnt_q <= '0;
-    end else begin
-      if (b_push) b_wr_q <= b_wr_q + 1'b1;
-      if (b_pop) b_rd_q <= b_rd_q + 1'b1;
-      b_cnt_q <= b_cnt_q + (B_PTR_W + 1)'(b_push) - (B_PTR_W + 1)'(b_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_push) b_mem[b_wr_q] <= head_id;
-  end
-
   // ORDER AGAINST READS
-  assign wr_idle  = (aw_count == '0);
+  assign wr_idle = (aw_count == '0);
   assign wr_clear = wr_idle || ((aw_count == 2'd1) && capture && !rcv.discard);
 
 endmodule

@@ -10,8 +10,6 @@ module hlsc_load_repl_wr
           hlsc_axi_if.mst split
 );
 
-  localparam int unsigned B_DEPTH = 4;
-  localparam int unsigned B_PTR_W = $clog2(B_DEPTH);
   localparam int unsigned FWD_MAX = 8;  // forwarded writes still owed a response
   localparam int unsigned FWD_W = $clog2(FWD_MAX);
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -20,18 +18,14 @@ module hlsc_load_repl_wr
   logic cap_ready;
   logic cap_legal;
   logic capture;
-  logic [AXI_ID_W-1:0] head_id;
-  logic [ADDR_W-1:0] head_addr;
-  logic [7:0] head_len;
-  logic [2:0] head_size;
-  logic [1:0] head_burst;
-  logic head_lock;
-  logic [3:0] head_cache;
-  logic [2:0] head_prot;
-  logic [3:0] head_qos;
+  hlsc_aw_t head_aw;
   logic [AXI_DATA_W-1:0] head_data;
   logic [AXI_STRB_W-1:0] head_strb;
   logic [1:0] done_count;
+  logic local_end;
+  logic b_room;
+  logic b_fifo_valid;
+  logic [AXI_ID_W-1:0] b_id;
   // Only the lead's write side orders reads against waiting writes.
   // verilator lint_off UNUSEDSIGNAL
   logic [1:0] aw_count;
@@ -44,19 +38,15 @@ module hlsc_load_repl_wr
       .capture   (capture),
       .head_done (cap_ready),
       .head_legal(cap_legal),
-      .head_id   (head_id),
-      .head_addr (head_addr),
-      .head_len  (head_len),
-      .head_size (head_size),
-      .head_burst(head_burst),
-      .head_lock (head_lock),
-      .head_cache(head_cache),
-      .head_prot (head_prot),
-      .head_qos  (head_qos),
+      .head_aw   (head_aw),
       .head_data (head_data),
       .head_strb (head_strb),
       .aw_count  (aw_count),
-      .done_count(done_count)
+      .done_count(done_count),
+      .resp_push (local_end),
+      .resp_room (b_room),
+      .resp_valid(b_fifo_valid),
+      .resp_id   (b_id)
   );
 
   // WRITES COMPLETE BEFORE A HALT
@@ -78,19 +68,11 @@ module hlsc_load_repl_wr
   logic aw_done_q;
   logic w_done_q;
   logic [FWD_W:0] fwd_cnt_q;
-  logic b_fifo_valid;
   logic fwd;
   logic fwd_aw;
   logic fwd_w;
   logic fwd_end;
-  logic local_end;
-  logic b_room;
   logic fwd_room;
-  logic [B_DEPTH-1:0][AXI_ID_W-1:0] b_mem;
-  logic [B_PTR_W-1:0] b_wr_q;
-  logic [B_PTR_W-1:0] b_rd_q;
-  logic [B_PTR_W:0] b_cnt_q;
-  logic b_pop;
   logic fwd_b;
 
   assign fwd_room = (fwd_cnt_q != (FWD_W + 1)'(FWD_MAX));
@@ -102,15 +84,15 @@ module hlsc_load_repl_wr
   assign fwd_w = w_done_q || split.wready;
   assign fwd_end = fwd && fwd_aw && fwd_w;
 
-  assign split.awid = head_id;
-  assign split.awaddr = head_addr;
-  assign split.awlen = head_len;
-  assign split.awsize = head_size;
-  assign split.awburst = head_burst;
-  assign split.awlock = head_lock;
-  assign split.awcache = head_cache;
-  assign split.awprot = head_prot;
-  assign split.awqos = head_qos;
+  assign split.awid = head_aw.id;
+  assign split.awaddr = head_aw.addr;
+  assign split.awlen = head_aw.len;
+  assign split.awsize = head_aw.size;
+  assign split.awburst = head_aw.burst;
+  assign split.awlock = head_aw.lock;
+  assign split.awcache = head_aw.cache;
+  assign split.awprot = head_aw.prot;
+  assign split.awqos = head_aw.qos;
   assign split.wdata = head_data;
   assign split.wstrb = head_strb;
   assign split.wlast = 1'b1;
@@ -132,7 +114,6 @@ module hlsc_load_repl_wr
   end
 
   // LOCAL ANSWER
-  assign b_room = (b_cnt_q != (B_PTR_W + 1)'(B_DEPTH));
   assign local_end = cap_ready && !fwd && !fwd_busy_q && b_room && (fwd_cnt_q == '0) &&
       !(split_mode && cap_legal && fwd_ok);
   assign capture = fwd_end || local_end;
@@ -149,31 +130,16 @@ module hlsc_load_repl_wr
   end
 
   // RESPONSES
-  assign b_fifo_valid = (b_cnt_q != '0);
-  assign b_pop = b_fifo_valid && axi.bready;
   assign split.bready = rst_n && !b_fifo_valid && axi.bready;
   assign fwd_b = split.bvalid && split.bready;
 
   assign axi.bvalid = rst_n && (b_fifo_valid || split.bvalid);
-  assign axi.bid = b_fifo_valid ? b_mem[b_rd_q] : (split.bvalid ? split.bid : '0);
+  assign axi.bid = b_fifo_valid ? b_id : (split.bvalid ? split.bid : '0);
   assign axi.bresp = (b_fifo_valid || !split.bvalid) ? RESP_OKAY : split.bresp;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_wr_q    <= '0;
-      b_rd_q    <= '0;
-      b_cnt_q   <= '0;
-      fwd_cnt_q <= '0;
-    end else begin
-      if (local_end) b_wr_q <= b_wr_q + 1'b1;
-      if (b_pop) b_rd_q <= b_rd_q + 1'b1;
-      b_cnt_q   <= b_cnt_q + (B_PTR_W + 1)'(local_end) - (B_PTR_W + 1)'(b_pop);
-      fwd_cnt_q <= fwd_cnt_q + (FWD_W + 1)'(fwd_end) - (FWD_W + 1)'(fwd_b);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (local_end) b_mem[b_wr_q] <= head_id;
+    if (!rst_n) fwd_cnt_q <= '0;
+    else fwd_cnt_q <= fwd_cnt_q + (FWD_W + 1)'(fwd_end) - (FWD_W + 1)'(fwd_b);
   end
 
 endmodule

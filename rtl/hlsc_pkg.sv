@@ -166,6 +166,19 @@ package hlsc_pkg;
     logic              bad;      // a form an RV32 core cannot issue
   } hlsc_wr_t;
 
+  // WRITE ADDRESS OF A CORE-SIDE PORT
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic                lock;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+    logic [3:0]          qos;
+  } hlsc_aw_t;
+
   // LOAD-QUEUE ENTRY, WRITTEN ONCE AT FILL
   typedef struct packed {
     logic [ADDR_W-1:0] addr;

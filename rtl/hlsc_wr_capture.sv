@@ -1,4 +1,4 @@
-// Write capture of a core-side AXI slave: AW and W queues and burst drain, one write at a time.
+// Write capture of a core-side AXI slave: AW and W queues, burst drain and local answers.
 module hlsc_wr_capture
   import hlsc_pkg::*;
 (
@@ -8,35 +8,21 @@ module hlsc_wr_capture
     input  logic                            capture,     // the head write leaves
     output logic                            head_done,   // AW and all W beats are in
     output logic                            head_legal,
-    output logic           [  AXI_ID_W-1:0] head_id,
-    output logic           [    ADDR_W-1:0] head_addr,
-    output logic           [           7:0] head_len,
-    output logic           [           2:0] head_size,
-    output logic           [           1:0] head_burst,
-    output logic                            head_lock,
-    output logic           [           3:0] head_cache,
-    output logic           [           2:0] head_prot,
-    output logic           [           3:0] head_qos,
+    output hlsc_aw_t                        head_aw,
     output logic           [AXI_DATA_W-1:0] head_data,
     output logic           [AXI_STRB_W-1:0] head_strb,
     output logic           [           1:0] aw_count,    // write addresses waiting
-    output logic           [           1:0] done_count   // complete writes waiting
+    output logic           [           1:0] done_count,  // complete writes waiting
+    input  logic                            resp_push,   // the head write leaves, answered later
+    output logic                            resp_room,
+    output logic                            resp_valid,  // a local answer waits for BREADY
+    output logic           [  AXI_ID_W-1:0] resp_id
 );
 
   localparam int unsigned AW_DEPTH = 2;  // AW or W may lead the other by two writes
   localparam int unsigned W_DEPTH = 2;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [ADDR_W-1:0]   addr;
-    logic [7:0]          len;
-    logic [2:0]          size;
-    logic [1:0]          burst;
-    logic                lock;
-    logic [3:0]          cache;
-    logic [2:0]          prot;
-    logic [3:0]          qos;
-  } aw_beat_t;
+  localparam int unsigned B_DEPTH = 4;  // local answers waiting for BREADY
+  localparam int unsigned B_PTR_W = $clog2(B_DEPTH);
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -64,14 +50,14 @@ module hlsc_wr_capture
   endfunction
 
   // ADDRESS AND DATA QUEUES
-  aw_beat_t [AW_DEPTH-1:0] aw_mem;
+  hlsc_aw_t [AW_DEPTH-1:0] aw_mem;
   logic aw_wr_q;
   logic aw_rd_q;
   logic [1:0] aw_cnt_q;
   logic aw_push;
   logic aw_pop;
-  aw_beat_t aw_in;
-  aw_beat_t aw_head;
+  hlsc_aw_t aw_in;
+  hlsc_aw_t aw_head;
   w_beat_t [W_DEPTH-1:0] w_mem;
   logic w_wr_q;
   logic w_rd_q;
@@ -121,15 +107,7 @@ module hlsc_wr_capture
       aw_head.size, aw_head.addr[2:0]
   )) && cap_beat.last;
 
-  assign head_id = aw_head.id;
-  assign head_addr = aw_head.addr;
-  assign head_len = aw_head.len;
-  assign head_size = aw_head.size;
-  assign head_burst = aw_head.burst;
-  assign head_lock = aw_head.lock;
-  assign head_cache = aw_head.cache;
-  assign head_prot = aw_head.prot;
-  assign head_qos = aw_head.qos;
+  assign head_aw = aw_head;
   assign head_data = cap_beat.data;
   assign head_strb = cap_beat.strb;
   assign aw_count = aw_cnt_q;
@@ -175,6 +153,34 @@ module hlsc_wr_capture
     if (aw_push) aw_mem[aw_wr_q] <= aw_in;
     if (w_push) w_mem[w_wr_q] <= w_in;
     if (drain && (beat_q == '0)) first_q <= w_head;
+  end
+
+  // LOCAL RESPONSES
+  logic [B_DEPTH-1:0][AXI_ID_W-1:0] b_mem;
+  logic [B_PTR_W-1:0] b_wr_q;
+  logic [B_PTR_W-1:0] b_rd_q;
+  logic [B_PTR_W:0] b_cnt_q;
+  logic b_pop;
+
+  assign resp_room = (b_cnt_q != (B_PTR_W + 1)'(B_DEPTH));
+  assign resp_valid = (b_cnt_q != '0);
+  assign resp_id = b_mem[b_rd_q];
+  assign b_pop = resp_valid && axi.bready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_wr_q  <= '0;
+      b_rd_q  <= '0;
+      b_cnt_q <= '0;
+    end else begin
+      if (resp_push) b_wr_q <= b_wr_q + 1'b1;
+      if (b_pop) b_rd_q <= b_rd_q + 1'b1;
+      b_cnt_q <= b_cnt_q + (B_PTR_W + 1)'(resp_push) - (B_PTR_W + 1)'(b_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resp_push) b_mem[b_wr_q] <= aw_head.id;
   end
 
 endmodule

@@ -20,7 +20,12 @@ module hlsc_wr_capture_chk
     input logic [           1:0] aw_cnt_q,
     input logic [           1:0] w_cnt_q,
     input logic [           7:0] beat_q,
-    input logic                  drain
+    input logic                  drain,
+    input logic                  bready,
+    input logic                  resp_push,
+    input logic                  resp_room,
+    input logic                  resp_valid,
+    input logic [           2:0] b_cnt_q
 );
 
   // RESET
@@ -84,10 +89,28 @@ module hlsc_wr_capture_chk
       {head_legal, head_id, head_addr, head_len, head_size, head_data, head_strb}
   ));
 
+  // LOCAL RESPONSES
+  a_resp_count :
+  assert property (@(posedge clk) disable iff (!rst_n) b_cnt_q <= 3'd4);
+
+  a_resp_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_push |-> resp_room);
+
+  a_resp_step :
+  assert property (@(posedge clk) disable iff (!rst_n) b_cnt_q == $past(
+      b_cnt_q
+  ) + 3'($past(
+      resp_push
+  )) - 3'($past(
+      resp_valid && bready
+  )));
+
   // COVER
   c_both_full :
   cover property (@(posedge clk) disable iff (!rst_n) aw_cnt_q == 2'd2 && w_cnt_q == 2'd2);
   c_burst_drain :
   cover property (@(posedge clk) disable iff (!rst_n) drain ##1 capture);
+  c_resp_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !resp_room);
 
 endmodule
