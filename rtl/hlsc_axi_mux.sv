@@ -72,6 +72,7 @@ module hlsc_axi_mux
   logic ar_grant_trail;
   logic ar_prefer_trail_q;
   logic ar_in_ready;
+  logic ar_out_free;
   logic ar_out_valid;
   addr_beat_t ar_in;
   addr_beat_t ar_out;
@@ -79,7 +80,12 @@ module hlsc_axi_mux
   assign ar_lead_req = rd.ar_valid;
   assign ar_trail_req = split.arvalid && split_mode;
   assign ar_pick_trail = ar_trail_req && (!ar_lead_req || ar_prefer_trail_q);
-  assign ar_grant_lead = ar_in_ready && ar_lead_req && !ar_pick_trail;
+
+  // A lead read is taken only when it goes straight to the output register, so it is on the
+  // master in the next cycle and never waits here past the start of a halt. This is the one
+  // path from an interconnect ready into the lead port.
+  assign ar_out_free = !ar_out_valid || mem.arready;
+  assign ar_grant_lead = ar_in_ready && ar_out_free && ar_lead_req && !ar_pick_trail;
   assign ar_grant_trail = ar_in_ready && ar_pick_trail;
 
   always_ff @(posedge clk) begin

@@ -79,7 +79,6 @@ module hlsc_lead_port_rd
   logic pres_se_q;
   logic pres_has_se_q;
   logic [SE_PTR_W-1:0] pres_se_idx_q;
-  logic pres_orphan_q;
 
   // READS OWED A RESPONSE, IN SEND ORDER
   sent_t [SENT_DEPTH-1:0] sent_mem;
@@ -129,10 +128,8 @@ module hlsc_lead_port_rd
   assign open_n = (tail_q - head_q) + (SLOT_W + 1)'(r_valid_q);
   assign slots_free = open_n < (SLOT_W + 1)'(RD_OUTST);
 
-  // An orphan still holds its entry of the sent list, and so does a read presented during a
-  // rollback halt that the interconnect has not taken yet.
-  assign flight_n = (SENT_W + 2)'(open_n) + (SENT_W + 2)'(orphan_q) +
-      (SENT_W + 2)'(pres_q && pres_orphan_q);
+  // An orphan still holds its entry of the sent list.
+  assign flight_n = (SENT_W + 2)'(open_n) + (SENT_W + 2)'(orphan_q);
   assign flight_free = flight_n < (SENT_W + 2)'(SENT_DEPTH);
   assign ar_legal = (axi.arlen == '0) && (axi.arsize <= 3'd2) && aligned(
       axi.arsize, axi.araddr[1:0]
@@ -191,6 +188,7 @@ module hlsc_lead_port_rd
   logic cand_has_se;
   logic [SE_PTR_W-1:0] cand_se_idx;
   logic order_ok;
+  logic hold_off;
   logic present;
   logic grant;
   logic grant_se;
@@ -225,8 +223,13 @@ module hlsc_lead_port_rd
   // store buffer reports a capture in its busy flag one cycle later, so such a read waits
   // until no write address is left here.
   assign order_ok = cand_se ? (wr_idle && !merge.se_busy) : wr_clear;
-  assign present = cand_valid && !rcv.discard && order_ok;
-  assign rd.ar_valid = rst_n && (pres_q || present);
+
+  // No read leaves from the cycle before halt_req rises, because the mux shows a read on the
+  // master one cycle after it takes it. A read not taken by then is withdrawn and answered
+  // locally, and its retained entry is cut at the flush.
+  assign hold_off = rcv.halt_next || rcv.discard;
+  assign present = cand_valid && !hold_off && order_ok;
+  assign rd.ar_valid = rst_n && ((pres_q && !hold_off) || present);
   assign rd.ar_addr = pres_q ? pres_addr_q : cand_addr;
   assign rd.ar_size = pres_q ? pres_size_q : cand_size;
   assign grant = rd.ar_valid && rd.ar_ready;
@@ -235,22 +238,22 @@ module hlsc_lead_port_rd
   assign issue_adv = q_skip || (q_send && present) ||
       (!q_pending && ar_fire && ((ar_kind != READ_SEND) || present));
 
-  assign lq.se_sent = present && cand_has_se;
-  assign lq.se_sent_idx = cand_se_idx;
+  assign lq.se_sent = grant && sent_in.has_se;
+  assign lq.se_sent_idx = sent_in.se_idx;
 
   assign merge.req = grant && !grant_se;
   assign merge.addr = rd.ar_addr[ADDR_W-1:2];
 
+  // Nothing is sent during a halt, so a read is never an orphan when it is sent.
   always_comb begin
+    sent_in.orphan = 1'b0;
     if (pres_q) begin
       sent_in.slot   = pres_slot_q;
-      sent_in.orphan = pres_orphan_q || rcv.discard;
       sent_in.has_se = pres_has_se_q;
       sent_in.se_idx = pres_se_idx_q;
       sent_in.lane   = pres_addr_q[2];
     end else begin
       sent_in.slot   = cand_slot;
-      sent_in.orphan = 1'b0;
       sent_in.has_se = cand_has_se;
       sent_in.se_idx = cand_se_idx;
       sent_in.lane   = cand_addr[2];
@@ -258,16 +261,9 @@ module hlsc_lead_port_rd
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pres_q        <= 1'b0;
-      pres_orphan_q <= 1'b0;
-    end else if (pres_q) begin
-      pres_q        <= !rd.ar_ready;
-      pres_orphan_q <= pres_orphan_q || rcv.discard;
-    end else begin
-      pres_q        <= present && !rd.ar_ready;
-      pres_orphan_q <= 1'b0;
-    end
+    if (!rst_n) pres_q <= 1'b0;
+    else if (pres_q) pres_q <= !rd.ar_ready && !hold_off;
+    else pres_q <= present && !rd.ar_ready;
   end
 
   always_ff @(posedge clk) begin
@@ -306,10 +302,9 @@ module hlsc_lead_port_rd
       if (grant) sent_wr_q <= sent_wr_q + 1'b1;
       if (rsp) sent_rd_q <= sent_rd_q + 1'b1;
       if (rcv.discard) begin
-        orphan_q <= sent_wr_q - sent_rd_q + sent_ptr_t'(grant) - sent_ptr_t'(rsp);
+        orphan_q <= sent_wr_q - sent_rd_q - sent_ptr_t'(rsp);
       end else begin
-        orphan_q <= orphan_q + sent_ptr_t'(grant && sent_in.orphan) -
-            sent_ptr_t'(rsp && sent_head.orphan);
+        orphan_q <= orphan_q - sent_ptr_t'(rsp && sent_head.orphan);
       end
     end
   end
@@ -328,7 +323,7 @@ module hlsc_lead_port_rd
     if (!rst_n) begin
       snap_orphan_q <= '0;
     end else begin
-      snap_orphan_q[0] <= sent_in.orphan || rcv.discard;
+      snap_orphan_q[0] <= rcv.discard;
       for (int s = 1; s < MERGE_LAT; s++) begin
         snap_orphan_q[s] <= snap_orphan_q[s-1] || rcv.discard;
       end

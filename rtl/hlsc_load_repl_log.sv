@@ -22,7 +22,7 @@ module hlsc_load_repl_log
 
   // ENTRIES
   logic [DEPTH-1:0] live_q;  // allocated and not freed or dropped
-  logic [DEPTH-1:0] sent_q;  // presented to the interconnect
+  logic [DEPTH-1:0] sent_q;  // taken by the mux
   logic [DEPTH-1:0] filled_q;
   logic [DEPTH-1:0] keep_q;  // kept by a rollback, waiting for the replay
   logic [DEPTH-1:0] orphan_q;  // dropped while its response is still on the way
@@ -99,7 +99,7 @@ module hlsc_load_repl_log
   assign lq.alloc_se_idx = SE_PTR_W'(alloc_idx_now);
 
   // CUT AT A FLUSH
-  // Reads are presented in order, so the sent entries are the oldest ones and the cut point
+  // Reads are sent in order, so the sent entries are the oldest ones and the cut point
   // is the head plus their number.
   logic [DEPTH-1:0] stay;  // live after this cycle's frees
   logic [  PTR_W:0] sent_cnt;

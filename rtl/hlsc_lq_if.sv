@@ -16,7 +16,7 @@ interface hlsc_lq_if;
   logic                          fill;
   hlsc_lq_entry_t                fill_entry;
 
-  // RETAINED READ PRESENTED TO THE INTERCONNECT, AND ITS RESPONSE (ALSO AFTER A ROLLBACK)
+  // RETAINED READ TAKEN BY THE MUX, AND ITS RESPONSE (ALSO AFTER A ROLLBACK)
   logic                          se_sent;
   logic           [SE_PTR_W-1:0] se_sent_idx;
   logic                          se_resp;

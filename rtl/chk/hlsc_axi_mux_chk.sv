@@ -279,6 +279,27 @@ module hlsc_axi_mux_chk
   a_ar_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) mem_arvalid |-> ar_match);
 
+  // A lead read taken from the lead port is on the master in the next cycle as a new
+  // transfer, so none waits here to go out after a halt has started.
+  logic lead_taken_q;
+  logic [ADDR_W-1:0] lead_taken_addr_q;
+  logic [2:0] lead_taken_size_q;
+
+  always_ff @(posedge clk) begin
+    lead_taken_q      <= rst_n && rd_ar_valid && rd_ar_ready;
+    lead_taken_addr_q <= rd_ar_addr;
+    lead_taken_size_q <= rd_ar_size;
+  end
+
+  a_ar_lead_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_ar_valid && rd_ar_ready |-> !mem_arvalid || mem_arready);
+
+  a_ar_lead_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_taken_q |-> mem_arvalid && !mem_arid[SOURCE] && mem_araddr == lead_taken_addr_q &&
+      mem_arsize == lead_taken_size_q);
+
   a_aw_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) mem_awvalid |-> aw_match);
 

@@ -3,6 +3,7 @@ bind hlsc_lead_port hlsc_lead_port_chk u_lead_port_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .mode           (cfg.cfg.mode),
+    .halt_next      (rcv.halt_next),
     .discard        (rcv.discard),
     .busy           (rcv.busy),
     .drain          (rcv.drain),

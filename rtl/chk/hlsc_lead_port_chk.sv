@@ -5,6 +5,7 @@ module hlsc_lead_port_chk
     input logic                            clk,
     input logic                            rst_n,
     input mode_e                           mode,
+    input logic                            halt_next,
     input logic                            discard,
     input logic                            busy,
     input logic                            drain,
@@ -140,11 +141,12 @@ module hlsc_lead_port_chk
   a_sbw_discard :
   assert property (@(posedge clk) disable iff (!rst_n) discard |-> !sbw_valid);
 
+  // A read the mux has not taken is withdrawn only when a halt is about to start.
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_ar_valid && !rd_ar_ready |=> rd_ar_valid && $stable(
+      rd_ar_valid && !rd_ar_ready |=> halt_next || discard || (rd_ar_valid && $stable(
       {rd_ar_addr, rd_ar_size}
-  ));
+  )));
 
   a_rd_r_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rd_r_ready);
@@ -152,8 +154,13 @@ module hlsc_lead_port_chk
   a_rd_r_owed :
   assert property (@(posedge clk) disable iff (!rst_n) rd_r_valid |-> sent_wr_q != sent_rd_q);
 
+  // No lead read leaves from the cycle before halt_req rises until the halt ends.
   a_rd_halt :
-  assert property (@(posedge clk) disable iff (!rst_n) discard && rd_ar_valid |-> pres_q);
+  assert property (@(posedge clk) disable iff (!rst_n) halt_next || discard |-> !rd_ar_valid);
+
+  // A retained entry counts as sent only once the mux has taken its read.
+  a_se_sent_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_se_sent |-> rd_ar_valid && rd_ar_ready);
 
   // Acceptance leaves an entry of the sent list for every read it may still send.
   a_sent_room :

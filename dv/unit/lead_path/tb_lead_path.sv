@@ -38,8 +38,10 @@ module tb_lead_path;
   hlsc_rec_if trail_rec ();
   hlsc_fault_if fault ();
 
-  // The sequencer keeps halt_next high through every halt
-  assign rcv.halt_next = rcv.busy || rcv.discard;
+  // The sequencer raises halt_next one cycle before a halt and keeps it high through it
+  logic halt_soon;
+
+  assign rcv.halt_next = halt_soon || rcv.busy || rcv.discard;
 
   hlsc_lead_port u_lead_port (
       .clk  (clk),
@@ -171,6 +173,7 @@ module tb_lead_path;
   int unsigned dev_lat;
   int unsigned mem_lat;  // fixed latency of memory reads, 0 for a random one
   bit mem_ar_open;  // ARREADY held high
+  bit mem_ar_shut;  // ARREADY held low
   bit mem_w_hold;  // AWREADY and WREADY held low
   int unsigned split_reads;
   int unsigned split_writes;
@@ -180,6 +183,8 @@ module tb_lead_path;
   bit lat_check;
   int unsigned send_due[$];  // latest cycle on the master of each read under the send check
   bit send_check;
+  int unsigned ic_reads[logic [31:0]];  // lead AR handshakes on the master
+  bit ar_held;  // ARVALID high and not taken in the last cycle
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -204,6 +209,10 @@ module tb_lead_path;
         else k = MEM_LAT + $urandom_range(0, 4);
         m.due = cycle + k - 1;
         mem_q.push_back(m);
+        if (!m.id[AXI_ID_W]) begin
+          if (ic_reads.exists(m.addr)) ic_reads[m.addr]++;
+          else ic_reads[m.addr] = 1;
+        end
         if (m.id[AXI_ID_W]) split_reads++;
         else if (send_check) begin
           if (send_due.size() == 0) check(0, $sformatf("lead read %h sent unexpectedly", m.addr));
@@ -214,7 +223,7 @@ module tb_lead_path;
           end
         end
       end
-      mem_axi.arready <= mem_ar_open || ($urandom_range(0, 3) != 0);
+      mem_axi.arready <= !mem_ar_shut && (mem_ar_open || ($urandom_range(0, 3) != 0));
       if (mem_axi.rvalid && !mem_axi.rready) begin
         // hold
       end else if (mem_q.size() != 0 && mem_q[0].due <= cycle) begin
@@ -245,6 +254,17 @@ module tb_lead_path;
         mem_axi.bresp  <= OKAY;
         mem_wlast--;
       end else mem_axi.bvalid <= 1'b0;
+    end
+  end
+
+  // No lead read is first offered on the master during a halt.
+  always @(posedge clk) begin
+    if (!rst_n) ar_held <= 1'b0;
+    else begin
+      if (mem_axi.arvalid && !ar_held && !mem_axi.arid[AXI_ID_W] && (rcv.discard || rcv.busy)) begin
+        check(0, $sformatf("lead read %h offered on the master in a halt", mem_axi.araddr));
+      end
+      ar_held <= mem_axi.arvalid && !mem_axi.arready;
     end
   end
 
@@ -796,8 +816,15 @@ module tb_lead_path;
   // Rollback halt. Reads still open are answered locally, and the flush drops every
   // load-queue entry that the trailing core has not read, so the trailing core must have
   // verified everything it read.
+  task automatic announce_halt();
+    halt_soon <= 1'b1;
+    @(posedge clk);
+    halt_soon <= 1'b0;
+  endtask
+
   task automatic rollback();
-    rcv.replay  <= 1'b0;
+    rcv.replay <= 1'b0;
+    announce_halt();
     rcv.discard <= 1'b1;
     rcv.busy    <= 1'b1;
     while (lq_model.size() > trail_next) void'(lq_model.pop_back());
@@ -814,6 +841,40 @@ module tb_lead_path;
     rcv.discard <= 1'b0;
     rcv.busy    <= 1'b0;
     rcv.replay  <= 1'b1;
+  endtask
+
+  // Rollback whose halt_req rises in the cycle after the read at addr is accepted. Every
+  // open read is answered here, the load queue is cut back and the replay starts.
+  task automatic halt_behind_read(input logic [31:0] addr);
+    int unsigned ticket;
+    @(posedge clk);
+    ticket = lead_ar_queued;
+    halt_soon <= 1'b1;
+    fork
+      lead_read(addr);
+    join_none
+    @(posedge clk);
+    rcv.discard <= 1'b1;
+    rcv.busy    <= 1'b1;
+    halt_soon   <= 1'b0;
+    #1;
+    check(lead_ar_taken > ticket && !lead_exp[lead_exp.size()-1].zero, $sformatf(
+          "read %h accepted in the cycle before the halt", addr));
+    while (lq_model.size() > trail_next) void'(lq_model.pop_back());
+    foreach (lead_exp[i]) begin
+      lead_exp[i].zero  = 1'b1;
+      lead_exp[i].fills = 1'b0;
+    end
+    wait_lead_idle();
+    wait_cycles(3);
+    rcv.flush <= 1'b1;
+    @(posedge clk);
+    rcv.flush <= 1'b0;
+    wait_cycles(20);
+    rcv.discard <= 1'b0;
+    rcv.busy    <= 1'b0;
+    rcv.replay  <= 1'b1;
+    wait_cycles(2);
   endtask
 
   task automatic end_replay();
@@ -879,6 +940,7 @@ module tb_lead_path;
     trail_run = 0;
     trail_rready_hold = 0;
     mem_w_hold = 0;
+    mem_ar_shut = 0;
     verify_stop = 0;
     cfg.cfg = '0;
     cfg.cfg.mode = MODE_ROLLBACK;
@@ -886,6 +948,7 @@ module tb_lead_path;
     cfg.cfg.region[0].base = DEV_BASE;
     cfg.cfg.region[0].mask = DEV_MASK;
     cfg.cfg.region[0].en = 1'b1;
+    halt_soon = 1'b0;
     rcv.busy = 1'b0;
     rcv.discard = 1'b0;
     rcv.drain = 1'b0;
@@ -1011,6 +1074,7 @@ module tb_lead_path;
     lead_read(DEV_BASE + 32'h20);
     lead_read(32'h0000_6000);
     wait_cycles(8);
+    announce_halt();
     rcv.discard <= 1'b1;
     rcv.busy    <= 1'b1;
     foreach (lead_exp[i]) begin
@@ -1064,6 +1128,7 @@ module tb_lead_path;
     lead_read(DEV_BASE + 32'h84);
     wait_cycles(4);
     check(!dev_reads.exists(DEV_BASE + 32'h84), "device read waits for the device store");
+    announce_halt();
     rcv.discard <= 1'b1;
     rcv.busy    <= 1'b1;
     foreach (lead_exp[i]) begin
@@ -1107,6 +1172,7 @@ module tb_lead_path;
     lead_read(DEV_BASE + 32'hCC);
     lead_read(32'h0000_6100);
     wait_lead_idle();
+    announce_halt();
     rcv.discard <= 1'b1;
     rcv.busy    <= 1'b1;
     while (lq_model.size() > trail_next) void'(lq_model.pop_back());
@@ -1147,6 +1213,60 @@ module tb_lead_path;
     check(dev_reads[DEV_BASE+32'hC8] == 1 && dev_reads[DEV_BASE+32'hCC] == 1,
           "replayed device reads answered from their entries, not sent again");
 
+    // READS AT THE START OF A HALT
+    // A read accepted in the cycle before halt_req rises is never sent, an ordinary one or a
+    // device read. It is answered here, the device read's retained entry is cut, and the
+    // replay sends each of them once.
+    wait_trail_idle();
+    trail_run = 0;
+    halt_behind_read(32'h0000_6200);
+    check(!rd_reads.exists(32'h0000_6200), "read accepted before the halt not sent");
+    trail_run = 1;
+    lead_read(32'h0000_6200);
+    wait_lead_idle();
+    end_replay();
+    wait_trail_idle();
+    check(sent_once(32'h0000_6200) && ic_reads[32'h0000_6200] == 1,
+          "read accepted before the halt sent once, by the replay");
+
+    trail_run = 0;
+    halt_behind_read(DEV_BASE + 32'h90);
+    check(!dev_reads.exists(DEV_BASE + 32'h90), "device read accepted before the halt not sent");
+    check(!rcv.rp_left_read, "device read accepted before the halt not kept");
+    trail_run = 1;
+    lead_read(DEV_BASE + 32'h90);
+    wait_lead_idle();
+    end_replay();
+    wait_trail_idle();
+    check(dev_reads[DEV_BASE+32'h90] == 1 && ic_reads[DEV_BASE+32'h90] == 1,
+          "device read accepted before the halt sent once, by the replay");
+
+    // The interconnect holds ARREADY low. The first read waits on the master and the next two
+    // wait in the lead port when the cores halt. Only the first one reaches the
+    // interconnect, and the replay sends the other two once.
+    trail_run   = 0;
+    mem_ar_shut = 1;
+    lead_read(32'h0000_6300);
+    lead_read(DEV_BASE + 32'h98);
+    wait_cycles(4);
+    halt_behind_read(32'h0000_6304);
+    mem_ar_shut = 0;
+    wait_cycles(20);
+    check(ic_reads[32'h0000_6300] == 1, "read on the master at the halt sent");
+    check(!ic_reads.exists(DEV_BASE + 32'h98), "device read held in the port at the halt not sent");
+    check(!ic_reads.exists(32'h0000_6304), "read held in the port at the halt not sent");
+    check(!rcv.rp_left_read, "device read held in the port at the halt not kept");
+    trail_run = 1;
+    lead_read(32'h0000_6300);
+    lead_read(DEV_BASE + 32'h98);
+    lead_read(32'h0000_6304);
+    wait_lead_idle();
+    end_replay();
+    wait_trail_idle();
+    check(ic_reads[32'h0000_6300] == 2, "ordinary read on the master at the halt sent again");
+    check(ic_reads[DEV_BASE+32'h98] == 1, "device read held at the halt sent once, by the replay");
+    check(ic_reads[32'h0000_6304] == 1, "read held at the halt sent once, by the replay");
+
     // RESYNC
     // Reads open when the drain starts complete normally and no read is accepted until the
     // halt. A read presented during the halt is answered here and never sent.
@@ -1162,6 +1282,7 @@ module tb_lead_path;
     check(lead_exp.size() == 0, "reads open at the drain answered");
     wait_trail_idle();
     check(rd_reads.exists(32'h0000_A004), "read open at the drain sent");
+    announce_halt();
     rcv.drain <= 1'b0;
     rcv.busy  <= 1'b1;
     wait fork;
@@ -1314,6 +1435,7 @@ module tb_lead_path;
     wait_cycles(10);
     check(trail_exp.size() == 0, "trailing answer taken after RREADY rises");
     // A trailing read presented during a resync halt is answered here.
+    announce_halt();
     rcv.busy <= 1'b1;
     trail_read(32'h0000_8020, 3'd2, 8'd0, -1, 64'h0, OKAY);
     wait_cycles(20);
@@ -1342,6 +1464,7 @@ module tb_lead_path;
     check(trail_w_taken == 15, $sformatf(
           "%0d trailing W beats taken with the interconnect stalled, expected 15", trail_w_taken));
     check(trail_exp.size() == 1, "forwarded read still open");
+    announce_halt();
     rcv.discard <= 1'b1;
     rcv.safe <= 1'b1;
     @(posedge clk);
