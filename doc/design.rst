@@ -278,7 +278,11 @@ replay (answered from a retained entry during a replay) or drop (accepted during
 answered OKAY with data 0 and never sent).
 
 Reads are presented to the mux in acceptance order. With nothing older waiting, a read is
-presented in the cycle it is accepted and reaches ``m_axi_ar*`` in the next cycle. An
+presented in the cycle it is accepted and reaches ``m_axi_ar*`` in the next cycle. No read
+is presented while ``halt_next`` or ``discard`` is high, that is from the cycle before
+``halt_req`` rises until the halt ends, and a presented read that the mux has not taken is
+withdrawn then. A read that is not on the master by the cycle before the halt is therefore
+answered locally and never sent, and its retained entry is cut at the flush. An
 ordinary read waits until the accepted writes have been captured (``wr_clear``). A
 side-effecting read waits until no write address is queued here and ``se_busy`` is low,
 which means that older side-effecting stores have been answered. Later reads queue behind
@@ -330,7 +334,8 @@ Retained reads. Sixteen flop entries keep each side-effecting lead read until th
 pointer of the load queue passes its entry. An entry holds address, size, length, data,
 response, load-queue index and the live, sent, filled, kept and orphan flags. Responses are
 steered to their entry by index from the lead port's sent list, so a read sent before a
-rollback is filled after it. A flush keeps the entries that were sent and drops the rest.
+rollback is filled after it. An entry is marked sent when the mux takes its read. A flush
+keeps the entries that were sent and drops the rest.
 Reads are presented in order, so the kept entries are the oldest and the cut is the head
 plus their number. During the replay the next kept entry is offered to the lead port. A
 matching read is answered from it, waiting for the fill if needed, and the entry takes the
@@ -356,9 +361,12 @@ Interconnect port
 side is the bundle ``hlsc_mem_if``, whose IDs carry the source bit, so the unit elaborated on
 its own has the same ports as in the top. The skid
 buffer has two registers, and both its outputs and its ready come from flops, so the master
-outputs are registered and no path runs from an interconnect ready into the units. Lead
-reads and released writes carry ID 0 and fixed attributes. In split mode the trailing
-core's transfers compete with the lead's under alternating priority and carry ID bit 4.
+outputs are registered. The mux takes a lead read only when the AR output register is free
+or empties in that cycle, so the read is on the master in the next cycle and never waits in
+the skid register while a halt starts. This makes ``m_axi_arready`` the one interconnect
+ready with a path into a unit, the lead port. Lead reads and released writes carry ID 0 and
+fixed attributes. In split mode the trailing core's transfers compete with the lead's under
+alternating priority and carry ID bit 4.
 
 A four-entry order queue holds each granted write address together with the lead's single
 data beat, so W beats follow AW order without a separate request from the store buffer. A

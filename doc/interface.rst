@@ -982,6 +982,16 @@ orphans number fewer than 16 together. One rollback leaves at most 8 orphans, so
 stalls the lead only when a second rollback follows before the interconnect has answered the
 orphans of the first. The stall then lasts until enough of them have been answered.
 
+A lead read is sent in the first cycle in which it is offered on the master. Let h be the
+cycle in which ``halt_req`` rises. From cycle h until ``halt_req`` falls no lead read is
+sent. A read that was not sent by cycle h - 1 is answered locally and never sent, whether
+it was accepted in cycle h - 1 or still waited for older reads or stores. A read sent by
+cycle h - 1 stays on the master until the interconnect takes it, and is an orphan. The
+reads that reach the interconnect are therefore fixed in the cycle before the halt, and the
+retained log is cut at the flush on the same boundary (see Rollback), so the device of a
+side-effecting read sees it exactly once. Either it was sent before the halt and the replay
+answers it from its entry, or it was not and the re-execution sends it.
+
 A read is side-effecting when its address matches an enabled region at the cycle it is
 accepted. Region i matches when REGIONi_CTRL.EN is set and (addr & MASK) equals (BASE &
 MASK).
