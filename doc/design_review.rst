@@ -377,3 +377,19 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``unit_irq_sync_nmi_mret_detect``, ``unit_irq_sync_nmi_mret_rollback``, assertion
        ``a_trail_quiet_in_hold``
      - passes
+   * - DR-40
+     - A lead read accepted in the cycle before a rollback halt was taken by the mux in that
+       cycle, answered locally in the halt and still sent on the master two cycles into it.
+       A read waiting in the mux's skid register, or presented to the mux and not yet taken,
+       could also go out at any time after the halt. The retained log marked a side-effecting
+       read sent when it was presented, so the device still saw it once, but the reads that
+       reached the interconnect after a halt could not be told from the ports.
+     - high, late device read
+     - No lead read is sent from the cycle ``halt_req`` rises. The lead port presents nothing
+       from the cycle before the halt and withdraws a read the mux has not taken, the mux
+       takes a lead read only when its AR output register frees in that cycle, and a
+       retained entry is marked sent when the mux takes its read. The specification defines
+       a send and states the rule under Lead reads.
+     - ``unit_lead_path_s1``, ``unit_lead_path_s2``, ``test_replay_wfi_s3``, assertions
+       ``a_rd_halt``, ``a_se_sent_taken`` and ``a_ar_lead_next``
+     - passes
