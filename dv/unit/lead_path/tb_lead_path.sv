@@ -813,15 +813,16 @@ module tb_lead_path;
     check(trail_exp.size() == 0, "trailing reads answered");
   endtask
 
-  // Rollback halt. Reads still open are answered locally, and the flush drops every
-  // load-queue entry that the trailing core has not read, so the trailing core must have
-  // verified everything it read.
+  // One cycle of halt_next ahead of a halt
   task automatic announce_halt();
     halt_soon <= 1'b1;
     @(posedge clk);
     halt_soon <= 1'b0;
   endtask
 
+  // Rollback halt. Reads still open are answered locally, and the flush drops every
+  // load-queue entry that the trailing core has not read, so the trailing core must have
+  // verified everything it read.
   task automatic rollback();
     rcv.replay <= 1'b0;
     announce_halt();
