@@ -386,7 +386,9 @@ lockstep the lines and NMI are masked towards the lead while the log holds six o
 entries, during a halt and during a replay. A lead that sleeps after a WFI and has seen a
 line or the NMI keeps them, and with the log nearly full the synchronizer raises
 ``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer holds the lead at its
-last record until verification frees entries.
+last record until verification frees entries. The same request is raised for one cycle
+after every lead record that logs an event (``event_hold``, from the records on the lead
+commit port), so event records are at least two cycles apart.
 
 Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
 (leaves at verification), tptr (next for the trailing core), mptr (next to match in a
@@ -404,8 +406,9 @@ retired S, the line or NMI is driven (for a marked wake event the lines and the 
 the fence opens to exactly S + 1 in the same cycle, which the core may use because it decides from the inputs of that cycle. When
 record S + 1 reaches the core's ``trace_in`` the line drops and the fence follows the lead
 again, or opens for the next event at once when the core already stands at it. The
-trailing core only gets events that the lead has passed, and it can lag by L - 2 cycles at
-every event without missing its cut-off.
+trailing core only gets events that the lead has passed. It needs two cycles for each
+event, and the lead's event records are at least two cycles apart, so it can lag by L - 2
+cycles at every event without missing its cut-off.
 
 Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
 a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence
@@ -469,8 +472,9 @@ and h, the first cycle in which both ``halted`` inputs are high:
 
 The lead fence closes at ``peek_last_seq`` of the closing cycle for a halt, a resync drain,
 ``shim_full`` or ``sb_full``, and keeps the number it closed at for the whole halt. During a replay it follows the event hold of the interrupt
-synchronizer, and outside a replay the same request holds a sleeping lead that keeps its
-lines while the event log is nearly full. It is registered once, so a fence computed from the commit port of cycle c
+synchronizer. Outside a replay the same request holds a sleeping lead that keeps its lines
+while the event log is nearly full, and holds the lead for one cycle after each record that
+logs an event. It is registered once, so a fence computed from the commit port of cycle c
 binds the lead in c + 1. It is closed in reset and open from the first cycle after it.
 
 A resync passes through QUIET and DRAIN. QUIET waits until the count of accepted lead reads

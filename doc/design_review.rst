@@ -348,15 +348,14 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        lagging by L - 2 falls one cycle further behind at every event and misses its
        cut-off at the second one at L = 8.
      - high, false fault
-     - Open. The proposed fix closes the lead fence at ``lead_last`` for the cycle after a
-       lead record that creates an event, so event records are at least two cycles apart
-       and the lag stays constant, at one stall cycle per interrupt or wake. It needs the
-       rule in the fences and the cut-off paragraph of the specification and in the
-       reference model. With that fix in place the WFI-loop tests passed, but the shifted
-       lead timing made two NMI tests miss their corner and exposed a lead read that reaches
-       the interconnect after a rollback halt has answered it, so the fix was taken back.
-     - ``unit_irq_sync_wfi_pairs_l8``, ``test_wfi_loop_l8`` (known failing)
-     - fails
+     - The lead fence closes at ``lead_last`` for the cycle after a lead record that logs an
+       event, so event records are at least two cycles apart and the lag stays constant, at
+       one stall cycle per interrupt or wake. The specification gives it as the fourth limit
+       of the lead fence and in the cut-off paragraph, the reference model requires it, and
+       assertion ``a_event_hold`` checks it in the unit.
+     - ``unit_irq_sync_wfi_pairs_l8``, ``test_wfi_loop_l8`` (jump, load and line loops, in
+       detect-only and rollback modes)
+     - passes
    * - DR-37
      - The plan applied the hold for a sleeping lead with a nearly full log without a replay
        exception. A replaying lead woken late by a delivered wake event would then be held

@@ -576,7 +576,10 @@ the cycle it leaves ``trace_in``. The trailing core retires a record one cycle a
 lead record at the earliest (see the fences), so the trailing core has L - 2 cycles of
 slack at every latency. The same holds at an interrupt event: a trailing core that retires
 S no more than L - 2 cycles after the lead did, and takes the event in the cycle it is
-driven, retires S + 1 by its cut-off (see Three-step delivery).
+driven, retires S + 1 by its cut-off (see Three-step delivery). The trailing core needs two
+cycles for each event, one for S and one for S + 1, so the lead fence holds the lead for one
+cycle after every record that logs an event (see Fences). The slack then does not shrink
+from one event to the next.
 
 Outcomes, checked in this order for each record:
 
@@ -651,6 +654,9 @@ cycle c + 1.
    * - lead, asleep with its lines kept and the event log nearly full
      - 1
      - ``lead_last``
+   * - lead, the cycle after a record that logs an event
+     - 1
+     - ``lead_last``
    * - lead, halt (rollback, resync or safe state) and resync drain
      - 1
      - ``lead_last`` at the closing
@@ -668,7 +674,7 @@ cycle c + 1.
      - 0
      - don't care
 
-The lead fence is low from the first cycle after reset. It closes for three limits:
+The lead fence is low from the first cycle after reset. It closes for four limits:
 
 - the lead shim cannot take two records a cycle for the fence's reaction time. The shim
   holds at most 2L records while verification is not held, so this limit is reached only
@@ -682,6 +688,12 @@ The lead fence is low from the first cycle after reset. It closes for three limi
   fewer than 6 entries. Without it a program whose record after each WFI is again a WFI
   would add one entry a cycle. During a replay nothing is appended and the lines are
   masked, so this limit never holds a replaying lead.
+- in lockstep and outside a replay, for one cycle after a cycle in which the lead commit
+  port carried a record that logs an event (an IRQ or NMI trap record, or the record after
+  a WFI). The trailing core takes two cycles for each event, so without it a lead that logs
+  an event every cycle, such as a WFI loop that wakes at once, would pull a trailing core
+  that lags by L - 2 cycles past its cut-off. Each interrupt and wake-up costs the lead at
+  most one cycle.
 
 An event is undelivered from the cycle after its lead record S + 1 appears on the lead port,
 so the trailing fence of that cycle already holds at S. The trailing fence therefore never

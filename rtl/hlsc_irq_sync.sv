@@ -634,6 +634,7 @@ module hlsc_irq_sync
   logic                 replay_masked;
   logic                 lead_masked;
   logic                 full_hold;
+  logic                 event_hold;
   logic     [IRQ_W-1:0] lead_irq_next;
   logic                 lead_nmi_next;
   logic     [IRQ_W-1:0] trail_irq_next;
@@ -681,9 +682,14 @@ module hlsc_irq_sync
   // instead, because a lead whose next record is again a WFI would add one entry a cycle.
   assign full_hold = !replay_masked && nearly_full && wake_window;
 
+  // The trailing core takes two cycles for each event, so the lead is held for one cycle
+  // after a record that logs one. Without it a WFI loop that wakes at once would pull a
+  // trailing core that lags by L - 2 past its cut-off.
+  assign event_hold = lockstep && !replay_masked && (port_evt != '0);
+
   // Lead fence request, registered by the recovery sequencer
-  assign fence.evt_hold = replay_hold || full_hold;
-  assign fence.evt_seq = full_hold ? lead_rec.peek_last_seq :
+  assign fence.evt_hold = replay_hold || full_hold || event_hold;
+  assign fence.evt_seq = (full_hold || event_hold) ? lead_rec.peek_last_seq :
       (lstep_next == STEP_OPEN) ? lead_seq_open : lead_seq_hold;
 
   always_comb begin

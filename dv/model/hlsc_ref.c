@@ -503,6 +503,7 @@ static struct {
   int64_t stall;
   int64_t mismatch_irq;
   int64_t halt_sb_full;
+  int64_t evt_record_cycle;  /* port cycle of the last lead record that logged an event */
   int64_t halt_werr;
   int64_t slot1_only;
   int64_t wfi_nmi;
@@ -1259,6 +1260,7 @@ static void event_log(uint16_t seq, int kind, uint32_t lines, int nmi) {
   ev->lines = lines;
   ev->nmi = nmi;
   ev->created = m.cycle;
+  m.evt_record_cycle = m.cycle;
   ev->trail_u = -1;
   ev->trail_step1 = -1;
   ev->trail_r = -1;
@@ -2382,11 +2384,17 @@ static void check_lead_fence(void) {
   int64_t pending_writes = m.store_records - m.sb_tail;
   int64_t free_entries = SB_ENTRIES - sb_occupancy();
   int64_t shim = m.lead_tail - m.lead_head;
+  int held_after_event = m.evt_record_cycle > 0 && m.cycle == m.evt_record_cycle + 1;
+  if (held_after_event && !m.fence_en[0] && !m.resync_req && !m.replay && !m.safe)
+    error(REF_CAT_PORT, "lead fence open in the cycle after a record that logged an event");
   if (!m.fence_en[0]) return;
   if (m.fence_seq[0] != m.lead_last_now)
     error(REF_CAT_PORT, "lead fence closed at %04x, lead_last is %04x", m.fence_seq[0],
           m.lead_last_now);
   if (m.resync_req || m.replay || m.safe) return;
+
+  /* The lead is held for one cycle after a record that logs an event */
+  if (held_after_event) return;
 
   /* A sleeping lead that has seen a line or the NMI keeps them, and is held
      instead while the log is nearly full */

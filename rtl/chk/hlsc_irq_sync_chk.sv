@@ -308,6 +308,22 @@ module hlsc_irq_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_hold && !replay_q |-> (!replay || replay_end) && evt_seq == lead_peek);
 
+  // A lead record that logs an event holds the lead for the next cycle
+  logic prev_wfi;
+  logic port_event;
+
+  assign prev_wfi = lead_valid[1] ? lead_rec[1].kind == KIND_WFI :
+      lead_valid[0] ? lead_rec[0].kind == KIND_WFI : wfi_q;
+  assign port_event =
+      (lead_peek_valid[0] && (prev_wfi || takes_event(lead_peek_rec[0]))) ||
+      (lead_peek_valid[1] && (lead_peek_rec[0].kind == KIND_WFI ||
+                              takes_event(lead_peek_rec[1])));
+
+  a_event_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep && !halting && !replay && !replay_q && port_event |->
+      evt_hold && evt_seq == lead_peek);
+
   a_evt_hold_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       evt_hold && replay_q && !flush
