@@ -474,7 +474,11 @@ The lead fence closes at ``peek_last_seq`` of the closing cycle for a halt, a re
 ``shim_full`` or ``sb_full``, and keeps the number it closed at for the whole halt. During a replay it follows the event hold of the interrupt
 synchronizer. Outside a replay the same request holds a sleeping lead that keeps its lines
 while the event log is nearly full, and holds the lead for one cycle after each record that
-logs an event. It is registered once, so a fence computed from the commit port of cycle c
+logs an event. The load replicator reports a side-effecting read that misses its retained
+entry one cycle after the read, and the event hold ends only when ``replay_end`` reaches the
+synchronizer a cycle later still. In the cycle of that report the sequencer therefore opens
+a fence that the event alone closed behind its register and ignores the event hold, so the
+fence is open in the cycle after the read. This puts one gate after the fence register. It is registered once, so a fence computed from the commit port of cycle c
 binds the lead in c + 1. It is closed in reset and open from the first cycle after it.
 
 A resync passes through QUIET and DRAIN. QUIET waits until the count of accepted lead reads

@@ -376,3 +376,16 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``unit_irq_sync_nmi_mret_detect``, ``unit_irq_sync_nmi_mret_rollback``, assertion
        ``a_trail_quiet_in_hold``
      - passes
+   * - DR-39
+     - A side-effecting read misses its retained entry in a replay while an event still waits
+       for the lead. The load replicator reports the miss from a register, and the event hold
+       lasts until the end of the replay reaches the interrupt synchronizer, so the lead
+       fence stayed closed two cycles longer than after any other early end.
+     - low, lost cycles
+     - In the cycle of the registered miss the sequencer opens a lead fence that the event
+       alone closed, behind its register, and ignores the event hold, so the fence is open in
+       the cycle after the read. The specification states that the read is matched in the
+       first cycle it is presented and that the fence is open from the next cycle.
+     - ``unit_irq_replay_read_miss``, assertions ``a_fence_open_at_miss`` and
+       ``a_fence_open_after_miss``
+     - passes

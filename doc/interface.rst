@@ -1231,7 +1231,9 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
 - Each lead side-effecting read is matched, in order, against the next retained entry. If
   ARADDR, ARSIZE and ARLEN are equal, the read is answered from the entry once it is
   filled and is never reissued. Its new load-queue entry gets the same data and response.
-  Otherwise the replay ends early and the read proceeds as new.
+  Otherwise the replay ends early and the read proceeds as new. The read is matched in the
+  first cycle it is presented, whether or not it is accepted then, and after a miss the
+  lead fence is open from the next cycle unless a limit closes it.
 - Ordinary reads are always reissued with a new merge and never end the replay.
 
 The replay ends early, counting one replay fault, when:

@@ -72,6 +72,7 @@ module hlsc_recovery
   logic                    replay_held;
   logic                    replay_stuck;
   logic                    replay_done;
+  logic                    miss_open;
   logic                    reads_retired;
   logic   [           7:0] loads_q;  // lead load-class records since reset or the last flush
   logic   [           1:0] loads_now;
@@ -233,6 +234,11 @@ module hlsc_recovery
   assign replay_stuck = replay_held && held_cnt_q == HELD_CNT_W'(REPLAY_BOUND - 1);
   assign replay_early = rcv.rp_miss_read || rcv.rp_miss_evt || replay_far || replay_stuck;
 
+  // The read miss arrives registered, and the event hold lasts until replay_end reaches the
+  // interrupt synchronizer. A fence closed by the event alone is therefore opened at the
+  // output and the hold ignored, so the fence opens in the cycle after the read.
+  assign miss_open = state_q == ST_REPLAY && rcv.rp_miss_read;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= ST_IDLE;
@@ -309,8 +315,8 @@ module hlsc_recovery
 
       // Lead fence and halt
       halt_req_q  <= halting_next;
-      fence_en_q  <= closing_next || fence.evt_hold;
-      evt_fence_q <= fence.evt_hold && !closing_next;
+      fence_en_q  <= closing_next || (fence.evt_hold && !miss_open);
+      evt_fence_q <= fence.evt_hold && !closing_next && !miss_open;
       // The fence keeps the number it closed at for the whole halt, because the trace
       // counters are reloaded before the cores resume
       if (closing_next && !(halting_next && halt_req_q)) fence_seq_q <= lead_rec.peek_last_seq;
@@ -355,7 +361,7 @@ module hlsc_recovery
   assign lead_halt_req   = halt_req_q;
   assign trail_halt_req  = halt_req_q;
   // Closed in reset and open in the first cycle after it
-  assign lead_fence_en   = fence_en_q || !rst_n;
+  assign lead_fence_en   = (fence_en_q && !(evt_fence_q && miss_open)) || !rst_n;
   assign lead_fence_seq  = fence_seq_q;
   assign lead_sl_valid   = sl_valid_q;
   assign lead_sl_idx     = sl_idx_q;
@@ -380,7 +386,7 @@ module hlsc_recovery
   assign ctl.rs_active   = rs_active_q;
   assign ctl.rb_done     = rb_done_q;
   assign ctl.rb_cycles   = rb_cycles_q;
-  assign ctl.fence_stall = fence_en_q && !halt_req_q && fence_seq_q == lead_rec.last_seq;
+  assign ctl.fence_stall = lead_fence_en && !halt_req_q && fence_seq_q == lead_rec.last_seq;
   assign ctl.replay      = replay_q;
 
   // Replay and halt-timeout faults carry no record, the fault table gives zero fields

@@ -56,10 +56,12 @@ module hlsc_recovery_chk
   logic             replay_early;
   logic             evt_fence;  // the lead fence of this cycle was asked for by an event alone
   logic             held;
+  logic             miss_open;  // a read miss ends the replay
 
   assign both_halted = lead_halted && trail_halted;
   assign reads_ahead = port_reads - loads_q;
   assign replay_early = rp_miss_read || rp_miss_evt || replay_far || replay_stuck;
+  assign miss_open = replay && !replay_end && rp_miss_read;
 
   // The lead fence comes from a logged event, the lead retires nothing and has no read open
   assign held = replay && !replay_end && lead_fence_en && !lead_halt_req && evt_fence &&
@@ -182,9 +184,23 @@ module hlsc_recovery_chk
       evt_hold && !shim_full && !sb_full
   ) && !lead_halt_req && !$past(
       drain
+  ) && !miss_open && !$past(
+      miss_open
   ) |-> lead_fence_en && lead_fence_seq == $past(
       evt_seq
   ));
+
+  // A read miss in the replay opens a fence that an event alone closed in the next cycle
+  a_fence_open_at_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_open && !lead_halt_req && $past(
+      !shim_full && !sb_full && !drain
+  ) |-> !lead_fence_en);
+
+  a_fence_open_after_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      miss_open && !shim_full && !sb_full && !drain
+  ) && !lead_halt_req |-> !lead_fence_en);
 
   a_fence_open :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

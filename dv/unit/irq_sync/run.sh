@@ -40,6 +40,7 @@ replay_runs=(
   "asleep         1  +case=asleep"
   "asleep_detect  1  +case=asleep_detect"
   "slow_read      1  +case=slow_read"
+  "read_miss      1  +case=read_miss"
 )
 
 mkdir -p "$build"

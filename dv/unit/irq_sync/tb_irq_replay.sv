@@ -169,6 +169,8 @@ module tb_irq_replay;
   logic retained_left;  // a retained side-effecting read is left
   logic [7:0] port_reads;
   logic lead_read;  // the lead presents a read in this cycle
+  logic read_miss;  // that read misses its retained entry
+  logic miss_read_q;  // registered as in the load replicator
   logic [SEQ_W-1:0] verified;
   logic [TS_W-1:0] now;
 
@@ -195,7 +197,7 @@ module tb_irq_replay;
   assign fence_bus.sb_full      = 1'b0;
   assign fence_bus.sb_empty     = 1'b1;
   assign fence_bus.sb_written   = 1'b1;
-  assign rcv_bus.rp_miss_read   = 1'b0;
+  assign rcv_bus.rp_miss_read   = miss_read_q;
   assign rcv_bus.rp_left_read   = retained_left;
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -207,6 +209,11 @@ module tb_irq_replay;
   assign verify_bus.valid    = '0;
   assign verify_bus.rec      = '0;
   assign time_bus.now        = now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) miss_read_q <= 1'b0;
+    else miss_read_q <= read_miss;
+  end
 
   // Accepted lead reads, counted as the lead port does
   always_ff @(posedge clk) begin
@@ -291,6 +298,9 @@ module tb_irq_replay;
   logic [SEQ_W-1:0] replay_end_last;
   int replay_faults;
   int resyncs;
+  bit miss_armed;  // the next read of a replaying lead misses
+  longint miss_cycle;
+  logic [SEQ_W-1:0] miss_hold;  // the lead fence expected in the cycle of the miss
   longint lead_cycle[int];
 
   function automatic void fail(string text);
@@ -351,6 +361,22 @@ module tb_irq_replay;
       lead_cycle[int'(lead_last)] = cycle;
     end
     lead_read = read_req;
+
+    // A missed read ends the replay, and the lead fence is open from the next cycle
+    read_miss = 1'b0;
+    if (miss_armed && read_req && rcv_bus.replay && !rcv_bus.replay_end) begin
+      read_miss     = 1'b1;
+      miss_armed    = 1'b0;
+      miss_cycle    = cycle;
+      retained_left = 1'b0;
+      if (!lead_fence_en || lead_fence_seq != miss_hold) begin
+        fail($sformatf("lead fence %0d/%0d in the cycle of the read, expected 1/%0d",
+                       lead_fence_en, lead_fence_seq, miss_hold));
+      end
+    end
+    if (miss_cycle >= 0 && cycle > miss_cycle && cycle <= miss_cycle + 4 && lead_fence_en) begin
+      fail($sformatf("lead fence closed %0d cycles after the missed read", cycle - miss_cycle));
+    end
 
     core_step(trail, trail_fence_en, trail_fence_seq, trail_irq, trail_halt_req, 1'b0, valid, insn,
               pc, read_req);
@@ -537,6 +563,54 @@ module tb_irq_replay;
     if (!seq_before(base + SEQ_W'(8), lead_last)) fail("the lead did not run after the replay");
   endtask
 
+  // read_miss: the lead slept at a WFI and woke on line 0, and the load two records before
+  // the WFI made a side-effecting read that is retained. In the replay that read misses its
+  // entry while the wake event still waits for the lead. The replay must end with a replay
+  // fault, and the lead fence must be open from the cycle after the read.
+  task automatic case_read_miss();
+    logic [SEQ_W-1:0] base;
+    int guard;
+    run(60);
+
+    // WFI with line 0 presented, then the wake
+    base = lead_last + SEQ_W'(6);
+    wfi_at = base;
+    is_load[int'(base-SEQ_W'(2))] = 1'b1;
+    irq_in[0] = 1'b1;
+    guard = 0;
+    while (!seq_before(
+        base, trail_last
+    ) && guard < 200) begin
+      tick();
+      guard++;
+    end
+    irq_in[0] = 1'b0;
+    if (!seq_before(base, trail_last))
+      fail("the wake event was not delivered to the trailing core");
+    run(2);
+
+    // Rollback to before the load, whose read then misses
+    if (!seq_before(verified, base - SEQ_W'(2))) fail("the load was verified before the rollback");
+    miss_hold     = base;
+    miss_armed    = 1'b1;
+    retained_left = 1'b1;
+    rollback();
+    wait_for_replay_end(200);
+    if (miss_cycle < 0) fail("the replaying lead presented no read");
+    if (replay_end_cycle < 0) fail("the replay did not end");
+    run(4);
+    if (replay_faults != 1) fail($sformatf("%0d replay faults, expected 1", replay_faults));
+    $display("wake at %0d, read missed in cycle %0d, replay ended in cycle %0d with %0d faults",
+             base, miss_cycle, replay_end_cycle, replay_faults);
+
+    // The lead runs on once the line is back
+    irq_in[0] = 1'b1;
+    run(20);
+    irq_in[0] = 1'b0;
+    run(20);
+    if (!seq_before(base + SEQ_W'(8), lead_last)) fail("the lead did not run after the replay");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("case=%s", scenario)) scenario = "far";
@@ -548,6 +622,10 @@ module tb_irq_replay;
     resync_req       = 1'b0;
     retained_left    = 1'b0;
     lead_read        = 1'b0;
+    read_miss        = 1'b0;
+    miss_armed       = 1'b0;
+    miss_cycle       = -1;
+    miss_hold        = '0;
     verified         = '1;
     now              = '0;
     irq_in           = '0;
@@ -583,6 +661,7 @@ module tb_irq_replay;
       "asleep": case_asleep(1'b0, 1'b0);
       "asleep_detect": case_asleep(1'b1, 1'b0);
       "slow_read": case_asleep(1'b0, 1'b1);
+      "read_miss": case_read_miss();
       default: $fatal(1, "unknown case %s", scenario);
     endcase
 
