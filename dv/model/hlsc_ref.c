@@ -69,7 +69,8 @@ typedef struct {
   int64_t store_no;   /* store-buffer entry of a STORE record, else -1 */
   int64_t load_no;    /* load-queue entry of a load-class record, else -1 */
   int64_t hold_start; /* evaluation cycle at which its write was first missing */
-  int64_t room;       /* cycles with room since the hold started */
+  int64_t room;       /* evaluations with room since the hold started */
+  int64_t room_at;    /* report cycle of the last one counted */
 } lead_t;
 
 typedef struct {
@@ -485,8 +486,9 @@ static struct {
   int nmi_in;
   int rec_this_cycle[2];
 
-  /* Hold tracking for the lead fence */
+  /* Hold tracking for the lead fence and the write timeout */
   int64_t last_hold_cycle;
+  int room_free_hist[HIST];  /* a free store-buffer entry in the next cycle */
 
   /* Statistics */
   int64_t verified;
@@ -1345,14 +1347,20 @@ static void evaluate(void) {
     if (l->rec.kind == KIND_STORE) {
       store_t *st;
       uint32_t mask = 0;
-      if (l->store_no >= m.sb_tail) {
+      /* The pair reported in this cycle was evaluated in the cycle before, which sees a
+         write from the cycle after it completes */
+      if (l->store_no >= m.sb_tail || m.sb[l->store_no % SB_RING].entered >= m.cycle - 1) {
         m.last_hold_cycle = m.cycle;
         if (l->hold_start < 0) l->hold_start = m.cycle;
-        if (sb_occupancy() < SB_ENTRIES && m.lead_b_count < 4) l->room++;
-        /* Predicted once WR_TIMEOUT cycles with room have passed. The design's count can
-           start a cycle later, so its effect may follow up to two cycles after that. */
-        if (l->room > (int64_t)m.wr_timeout) {
-          record_fault(l, SRC_LEADBUS, 0, l->hold_start + m.wr_timeout - 1, m.cycle + 2);
+        if (l->room_at != m.cycle && m.room_free_hist[(m.cycle - 2 + HIST) % HIST]) {
+          l->room++;
+          l->room_at = m.cycle;
+        }
+        /* The count starts in the first evaluation, and the fault is reported in the
+           cycle after the WR_TIMEOUT-th evaluation with room */
+        if (l->room >= (int64_t)m.wr_timeout) {
+          trace("write timeout at %04x, held from %lld", l->rec.seq, (long long)l->hold_start);
+          record_fault(l, SRC_LEADBUS, 0, m.cycle, m.cycle);
           break;
         }
         break;
@@ -2710,6 +2718,7 @@ static void lead_record(rec_t r) {
   l->store_no = r.kind == KIND_STORE ? m.store_records++ : -1;
   l->load_no = load_class(&r) ? m.load_records++ : -1;
   l->hold_start = -1;
+  l->room_at = -1;
   m.lead_tail++;
 }
 
@@ -3049,18 +3058,25 @@ static void lead_port_rules(void) {
             next->addr);
   }
 
-  /* Read data follows the interconnect's answer within two cycles, or three when
-     the answer came in the cycle after the AR handshake */
+  /* The path adds two cycles to the interconnect's latency, one out and one back, and
+     the merge snapshot is ready three cycles after the acceptance. So the answer shows in
+     the cycle after the interconnect's, or four cycles after the acceptance if that is
+     later, and neither earlier nor later. */
   if (m.rd_head < m.rd_tail) {
     lread_t *r = &m.rd[m.rd_head % RD_RING];
     while (r->done && m.rd_head < m.rd_tail) {
       m.rd_head++;
       r = &m.rd[m.rd_head % RD_RING];
     }
-    if (m.rd_head < m.rd_tail && r->sent && r->known && !r->local && r->beats == 0 &&
-        m.cycle == r->known_at + (r->known_at <= r->sent_at + 1 ? 3 : 2) && !m.l_rvalid)
-      error(REF_CAT_PORT, "lead read of %08x not answered 2 cycles after the interconnect",
-            r->addr);
+    if (m.rd_head < m.rd_tail && r->sent && !r->local && !r->from_retained && r->beats == 0) {
+      int64_t due = r->known ? max64(r->known_at + 1, r->accepted + 4) : -1;
+      if (r->known && m.cycle == due && !m.l_rvalid)
+        error(REF_CAT_PORT, "lead read of %08x not answered in cycle %lld", r->addr,
+              (long long)due);
+      if (m.l_rvalid && (!r->known || m.cycle < due))
+        error(REF_CAT_PORT, "lead read of %08x answered in cycle %lld, before its path allows",
+              r->addr, (long long)m.cycle);
+    }
   }
 
   /* Local answers in a rollback or safe-state halt start by h + 2 */
@@ -3288,6 +3304,7 @@ void hlsc_ref_end(int64_t cycle) {
   if (m.rb_last.fall >= 0 && m.rb_last.resumed < 0 && cycle > m.rb_last.fall &&
       !m.halted_in[0] && !m.halted_in[1])
     m.rb_last.resumed = cycle;
+  m.room_free_hist[slot] = sb_occupancy() < SB_ENTRIES;
   m.room_short_prev = m.room_short;
   m.room_short = (int64_t)(SB_ENTRIES - sb_occupancy()) < m.store_records - m.sb_tail + 8;
 
