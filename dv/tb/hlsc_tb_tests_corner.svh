@@ -129,6 +129,10 @@
   // while the trailing core sleeps, and the trailing core takes it while the
   // lead sleeps in the second. The next NMI wakes both from the second. A halt
   // ends a sleep, so the program waits out the resync before its first WFI.
+  // The lead is held for a cycle after its NMI trap record, so it sleeps again
+  // three cycles after the trap at the earliest, and the trailing core takes the
+  // NMI two cycles after it at the earliest. The trailing core therefore wakes
+  // two cycles after its NMI shows, which still meets its cut-off at L = 8.
   function automatic hlsc_tb_asm wfi_pair_program(int unsigned rounds);
     hlsc_tb_asm image;
     image = new();
@@ -168,6 +172,7 @@
     irq = get_irq_knobs();
     lead_core.knobs.full_rate();
     trail_core.knobs.full_rate();
+    trail_core.knobs.wake_delay = 2;
     start();
     if (latency != 64) resync(latency, MODE_ROLLBACK);
     for (int pulse = 0; pulse < 2 * rounds; pulse++) begin
