@@ -55,6 +55,8 @@ bind hlsc_lead_port hlsc_lead_port_chk u_lead_port_chk (
     .lq_fill        (lq.fill),
     .lq_se_sent     (lq.se_sent),
     .lq_se_sent_idx (lq.se_sent_idx),
+    .lq_se_resp     (lq.se_resp),
+    .lq_se_resp_idx (lq.se_resp_idx),
     .lq_rp_valid    (lq.rp_valid),
     .lq_rp_take     (lq.rp_take),
     .lq_rp_miss     (lq.rp_miss),

@@ -61,6 +61,8 @@ module hlsc_lead_port_chk
     input logic                            lq_fill,
     input logic                            lq_se_sent,
     input logic     [        SE_PTR_W-1:0] lq_se_sent_idx,
+    input logic                            lq_se_resp,
+    input logic     [        SE_PTR_W-1:0] lq_se_resp_idx,
     input logic                            lq_rp_valid,
     input logic                            lq_rp_take,
     input logic                            lq_rp_miss,
@@ -227,6 +229,29 @@ module hlsc_lead_port_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       lq_se_sent |-> se_unsent[lq_se_sent_idx] ||
       (lq_alloc_se && (lq_alloc_se_idx == lq_se_sent_idx)));
+
+  // A retained entry is never given to a new read while a response sent for it is owed,
+  // also when the entry was dropped by a rollback or a replay end.
+  logic [SE_DEPTH-1:0] se_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      se_owed <= '0;
+    end else begin
+      for (int i = 0; i < SE_DEPTH; i++) begin
+        if (lq_se_resp && (lq_se_resp_idx == SE_PTR_W'(i))) se_owed[i] <= 1'b0;
+        if (lq_se_sent && (lq_se_sent_idx == SE_PTR_W'(i))) se_owed[i] <= 1'b1;
+      end
+    end
+  end
+
+  a_se_alloc_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_alloc_se |-> !se_owed[lq_alloc_se_idx] ||
+      (lq_se_resp && (lq_se_resp_idx == lq_alloc_se_idx)));
+
+  a_se_resp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_se_resp |-> se_owed[lq_se_resp_idx]);
 
   a_take_offer :
   assert property (@(posedge clk) disable iff (!rst_n)

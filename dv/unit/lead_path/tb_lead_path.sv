@@ -855,6 +855,7 @@ module tb_lead_path;
       lead_read(addr);
     join_none
     @(posedge clk);
+    rcv.replay  <= 1'b0;
     rcv.discard <= 1'b1;
     rcv.busy    <= 1'b1;
     halt_soon   <= 1'b0;
@@ -1267,6 +1268,72 @@ module tb_lead_path;
     check(ic_reads[32'h0000_6300] == 2, "ordinary read on the master at the halt sent again");
     check(ic_reads[DEV_BASE+32'h98] == 1, "device read held at the halt sent once, by the replay");
     check(ic_reads[32'h0000_6304] == 1, "read held at the halt sent once, by the replay");
+
+    // EARLY REPLAY END WITH A DEVICE RESPONSE STILL DUE
+    // A slow device read is kept unfilled by a rollback, and the replay ends early by a miss
+    // while its response is on the way. The missing read takes the dropped entry only after
+    // that response and gets its own data.
+    trail_run = 0;
+    dev_lat   = 300;
+    lead_read(DEV_BASE + 32'hA0);
+    wait_cycles(4);
+    rollback();
+    wait_cycles(2);
+    check(rcv.rp_left_read, "slow device read kept unfilled");
+    dev_lat   = 10;
+    trail_run = 1;
+    misses    = rp_misses;
+    lead_read(DEV_BASE + 32'hA4);
+    wait_lead_idle();
+    check(rp_misses == misses + 1, "replay ended by the miss");
+    end_replay();
+    wait_trail_idle();
+    check(dev_reads[DEV_BASE+32'hA0] == 1 && dev_reads[DEV_BASE+32'hA4] == 1,
+          "dropped and missing device reads sent once each");
+
+    // The same with the replay ended by the sequencer. The next device read waits for the
+    // dropped entry's response, and a second rollback keeps it and replays its own data.
+    trail_run = 0;
+    dev_lat   = 300;
+    lead_read(DEV_BASE + 32'hB0);
+    wait_cycles(4);
+    rollback();
+    end_replay();
+    dev_lat = 10;
+    lead_read(DEV_BASE + 32'hB4);
+    wait_lead_idle();
+    rollback();
+    wait_cycles(2);
+    check(rcv.rp_left_read, "device read after the dropped entry kept");
+    trail_run = 1;
+    lead_read(DEV_BASE + 32'hB4);
+    wait_lead_idle();
+    end_replay();
+    wait_trail_idle();
+    check(dev_reads[DEV_BASE+32'hB0] == 1 && dev_reads[DEV_BASE+32'hB4] == 1,
+          "device reads around an ended replay sent once each");
+
+    // SECOND ROLLBACK AFTER A MATCHED READ
+    // The replayed read of a slow device read is matched and accepted in the cycle before a
+    // second rollback, with the response still on the way. The entry keeps the send of the
+    // first read, so the second rollback keeps it again and the device sees the read once.
+    trail_run = 0;
+    dev_lat   = 300;
+    lead_read(DEV_BASE + 32'hD0);
+    wait_cycles(4);
+    rollback();
+    wait_cycles(2);
+    dev_lat = 10;
+    halt_behind_read(DEV_BASE + 32'hD0);
+    check(rcv.rp_left_read, "matched device read kept by the second rollback");
+    trail_run = 1;
+    lead_read(DEV_BASE + 32'hD0);
+    wait_lead_idle();
+    check(!rcv.rp_left_read, "matched device read replayed");
+    end_replay();
+    wait_trail_idle();
+    check(dev_reads[DEV_BASE+32'hD0] == 1 && ic_reads[DEV_BASE+32'hD0] == 1,
+          "device read sent once across two rollbacks");
 
     // RESYNC
     // Reads open when the drain starts complete normally and no read is accepted until the
