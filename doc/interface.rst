@@ -931,7 +931,9 @@ Rules for both cores
 - A store reaches the port after it retires, through a post-commit queue of four entries.
 - A load is presented only when the core will retire it. Its record must be admitted by the
   fence in that cycle, and once its read is accepted the core retires that record as its
-  next load-class record before it takes any interrupt.
+  next load-class record before it takes any interrupt. The record is numbered at most 32
+  after the last record the core has retired, so that a replay reaches every retained read
+  before record E + 64 (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in
   an earlier cycle.
 - At most 8 reads of a core are accepted and not yet retired.
@@ -996,27 +998,28 @@ orphans of the first. The stall then lasts until enough of them have been answer
 
 A lead read is sent in the first cycle in which it is offered on the master. Let h be the
 cycle in which ``halt_req`` rises. From cycle h until ``halt_req`` falls no lead read is
-sent. A read that was not sent by cycle h - 1 is answered locally and never sent, whether
-it was accepted in cycle h - 1 or still waited for older reads or stores. A read sent by
-cycle h - 1 stays on the master until the interconnect takes it, and is an orphan. The
-reads that reach the interconnect are therefore fixed in the cycle before the halt, and the
-retained log is cut at the flush on the same boundary (see Rollback), so the device of a
-side-effecting read sees it exactly once. Either it was sent before the halt and the replay
+sent. A read that was not sent by cycle h - 1 is answered locally and never sent, whatever
+it waited for. A read sent by cycle h - 1 stays on the master until the interconnect takes
+it, and it is an orphan if it is still open at the halt. The reads that reach the
+interconnect are therefore fixed in the cycle before the halt, and the retained log is cut
+at the flush on the same boundary (see Rollback), so the device of a side-effecting read
+sees it exactly once. Either it was sent before the halt and the replay
 answers it from its entry, or it was not and the re-execution sends it.
 
 A read is side-effecting when its address matches an enabled region at the cycle it is
 accepted. Region i matches when REGIONi_CTRL.EN is set and (addr & MASK) equals (BASE &
 MASK).
 
-Ordinary read. It is sent on the master no later than the cycle after it is accepted,
-unless older reads are still waiting to be sent. Lead reads are sent in the order they were
-accepted. The returned word is merged with the store buffer: each byte of the word that a
-buffered store wrote, held or released but not yet answered, is replaced by the youngest
-such store's byte. Stores of an illegal form are never merged. On an error response the
-data is 0 and no merge applies. The read path adds 2 cycles to the interconnect's latency
-when the interconnect answers 2 or more cycles after its AR handshake, and 3 when it
-answers in the next cycle, because the merge snapshot takes three cycles from the
-acceptance of the read.
+Ordinary read. It is sent on the master no later than the cycle after it is accepted or the
+cycle after the AR handshake of the lead read sent before it, whichever is later, unless
+older reads are still waiting to be sent. In split mode a trailing read can take the master
+first. Lead reads are sent in the order they were accepted. The returned word is merged
+with the store buffer: each byte of the word that a buffered store wrote, held or released
+but not yet answered, is replaced by the youngest such store's byte. Stores of an illegal
+form are never merged. On an error response the data is 0 and no merge applies. The read
+path adds 2 cycles to the interconnect's latency when the interconnect answers 2 or more
+cycles after its AR handshake, and 3 when it answers in the next cycle, because the merge
+snapshot takes three cycles from the cycle before the read is sent.
 
 Side-effecting read. It is never merged. It is sent only when no side-effecting store is
 left in the store buffer, so it waits for every older side-effecting store to be verified,
@@ -1223,8 +1226,10 @@ At the flush:
 - The load queue is cut back to its oldest unverified entry, so every unverified entry is
   dropped. Responses still to come for ordinary reads are discarded when they return.
 - The retained side-effecting reads keep their unverified entries up to, not including,
-  the first one whose read was never sent. That one and every later one are dropped. A kept
-  entry whose response has not returned is filled when it does.
+  the first one whose device read was never sent, counting sends before earlier halts.
+  That one and every later one are dropped. An entry that a replay matched keeps the send
+  of the read it was made for. A kept entry whose response has not returned is filled when
+  it does.
 - The event log keeps its unverified entries, all marked undelivered.
 
 Replay
@@ -1264,10 +1269,13 @@ leaves them in force.
 The replay ends normally once record E has been retired (or was already verified at the
 resume) and no retained entry or event is left. A WFI numbered E with no event ends it
 normally, because the lead was asleep there at the halt. At any end, the rest of both logs is
-dropped and the live lines are unmasked. An event dropped by an early end can still hold
-the trailing fence in the cycle after it is dropped. Each NMI event among the dropped ones
-becomes pending again, in addition to any NMI already pending, up to three in all, so the
-lead takes each of them. STATUS.REPLAY is high from the resume until the end.
+dropped and the live lines are unmasked. A dropped retained entry whose response is still
+to come stays taken until the response returns, and that response is discarded. Entries
+are reused in order, so a new side-effecting read that needs this entry waits for the
+response. An event dropped by an early end can still hold the trailing fence in the cycle
+after it is dropped. Each NMI event among the dropped ones becomes pending again, in
+addition to any NMI already pending, up to three in all, so the lead takes each of them.
+STATUS.REPLAY is high from the resume until the end.
 
 Resync
 ------
