@@ -404,3 +404,57 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``unit_lead_path_s1``, ``unit_lead_path_s2``, ``test_replay_wfi_s3``, assertions
        ``a_rd_halt``, ``a_se_sent_taken`` and ``a_ar_lead_next``
      - passes
+   * - DR-41
+     - A side-effecting read to a slow device is kept unfilled by a rollback, and the replay
+       ends early (a miss or record E + 64) while its response is still to come. Had the
+       dropped entry been given to a new read, the late response would have filled it, and
+       both cores would have taken the first read's data for the second address without a
+       fault.
+     - high, silent corruption
+     - None needed in the RTL. A dropped entry with a response due is held as an orphan and
+       taken again only after the response returns, which is then discarded, and entries are
+       reused in order. The specification now states this under Replay, and the lead-port
+       checker tracks every entry from the take of its read to its response.
+     - ``unit_lead_path_s1``, ``unit_lead_path_s2``, assertion ``a_se_alloc_owed``
+     - passes
+   * - DR-42
+     - Once a send means the first cycle on the master, a read accepted while the previous
+       lead read waits for ARREADY cannot be sent in the cycle after its acceptance, because
+       the master offers one AR at a time. A checker written from the old bound flags it,
+       and the halt rule named only reads accepted in the cycle before the halt as withheld.
+     - medium, false check failure
+     - The bound is the later of the cycle after acceptance and the cycle after the previous
+       lead read's AR handshake. In split mode a trailing read can go first. Every read not
+       sent by the cycle before the halt is withheld, whatever it waited for.
+     - reference model check and a top-level test with a slow ARREADY (requested)
+     - open
+   * - DR-43
+     - At a second rollback, the retained cut "at the first entry whose read was never sent"
+       could be read against the replayed read, which a match answers from the entry and
+       never sends. The entry would then be cut and its device read sent again.
+     - low, documentation
+     - The cut counts the device read of the entry, with sends before earlier halts. The RTL
+       marks an entry sent once, when the mux takes its first read, and a replay match does
+       not clear the mark.
+     - ``unit_lead_path_s1``, ``unit_lead_path_s2``
+     - passes
+   * - DR-44
+     - The new read text called every read sent before the halt an orphan, although one
+       answered earlier is not, and gave acceptance as the start of the merge snapshot,
+       which begins when the master takes the read.
+     - low, documentation
+     - An orphan is a sent read still open at the halt, and the latency paragraph names the
+       cycle before the send.
+     - ``unit_lead_path_s1``
+     - passes
+   * - DR-45
+     - A core that presents a side-effecting load for a record 64 or more past its last
+       retirement would have that read kept at a rollback. The replay would end at E + 64
+       before reaching it, drop the entry and reissue the read, so the device would see it
+       twice.
+     - medium, device read twice
+     - The core rules bound a load's record to at most 32 past the core's last retired
+       record, so every kept read is matched before E + 64. Both core models present a load
+       only for their next record.
+     - core-model monitor check (requested)
+     - open
