@@ -389,3 +389,14 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``unit_irq_replay_read_miss``, assertions ``a_fence_open_at_miss`` and
        ``a_fence_open_after_miss``
      - passes
+   * - DR-40
+     - The cut-off paragraph gave the trailing core the L - 2 cycles of slack of normal
+       operation at an event too, but then required it to retire S no more than L - 2 cycles
+       after the lead. S + 1 takes a trailing cycle of its own, so a trailing core that
+       retires S, or S + 1, at its own cut-off makes the next record late by one cycle when
+       the lead retired the two in one cycle.
+     - medium, documentation
+     - The specification gives the slack at S as L - 3 cycles, once, with its reason.
+     - ``unit_irq_sync_lag8_late`` (every record at lag L - 1, where exactly the predicted
+       records are one cycle late), ``unit_irq_sync_lag8`` (lag L - 2, no record late)
+     - passes

@@ -574,12 +574,13 @@ cycle P + L - 1, that is L - 1 cycles after its lead record. A record that arriv
 last allowed cycle is still seen, because the trailing FIFO passes a record to its head in
 the cycle it leaves ``trace_in``. The trailing core retires a record one cycle after its
 lead record at the earliest (see the fences), so the trailing core has L - 2 cycles of
-slack at every latency. The same holds at an interrupt event: a trailing core that retires
-S no more than L - 2 cycles after the lead did, and takes the event in the cycle it is
-driven, retires S + 1 by its cut-off (see Three-step delivery). The trailing core needs two
-cycles for each event, one for S and one for S + 1, so the lead fence holds the lead for one
-cycle after every record that logs an event (see Fences). The slack then does not shrink
-from one event to the next.
+slack at every latency. At an interrupt event it has L - 3 cycles of slack at S, because
+it retires S + 1 in a cycle of its own, after S and before any later record. A trailing
+core that retires S no more than L - 2 cycles after the lead did, and takes the event in
+the cycle it is driven, retires S + 1 and the records after it by their cut-offs (see
+Three-step delivery). The trailing core therefore needs two cycles for each event, and the
+lead fence holds the lead for one cycle after every record that logs an event (see Fences),
+so this slack does not shrink from one event to the next.
 
 Outcomes, checked in this order for each record:
 

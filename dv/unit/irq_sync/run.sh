@@ -24,6 +24,7 @@ sync_runs=(
   "wrap         10  +cycles=20000 +wrap +rollback=800"
   "lag8         13  +cycles=20000 +lat=8 +trail_lag=6 +cutoff +rollback=0"
   "lag16        14  +cycles=20000 +lat=16 +trail_lag=14 +cutoff +rollback=0 +line_idle=100"
+  "lag8_late    16  +cycles=20000 +lat=8 +trail_lag=7 +late_cutoff +rollback=0"
   "nmi_replay   21  +cycles=1000 +case=nmi_replay +nmi=0 +line_idle=0 +rollback=0 +stall=0"
   "nmi_drop     22  +cycles=1000 +case=nmi_drop +nmi=0 +line_idle=0 +rollback=0 +stall=0"
   "nmi_wfi_detect    23  +cycles=1000 +case=nmi_wfi_detect +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=200"

@@ -21,6 +21,7 @@ module tb_irq_sync;
   bit          wrap_phase;  // numbers jump close to 2^16 early in the run
   int          trail_lag;  // the trailing core retires each record this many cycles late, -1 off
   bit          cutoff;  // every trailing record must meet its cut-off of L - 1 cycles
+  bit          late_cutoff;  // as cutoff, except after S or S + 1 at its own cut-off
   string       scenario;  // directed case run before the random traffic
   int          handler_wfi;  // records left in the NMI handler at its WFI, 1 puts MRET right after
   int          chain_stride;  // records from one WFI to the next in the WFI stretch
@@ -181,6 +182,8 @@ module tb_irq_sync;
   int fence_checks;
   int open_checks;
   int tight_events;  // events whose S the trailing core retired exactly L - 2 cycles late
+  int late_events;  // records after an event record at its cut-off, late by one cycle
+  int delivered_next;  // the last S + 1 the trailing core retired
   int same_cycle_events;
   longint nmi_rise_cycle;
   bit nmi_taken_prev;
@@ -624,6 +627,39 @@ module tb_irq_sync;
                    ));
             end
           end
+
+          // S + 1 takes a trailing cycle of its own, after S and before anything else. A
+          // record that the lead retired in one cycle with S or S + 1 before it is therefore
+          // one cycle late when S or S + 1 was retired at its own cut-off. The lead hold keeps
+          // every other record on time.
+          if (late_cutoff && lead_cycle.exists(n)) begin
+            if (trail_cycle.exists(n - 1) && lead_cycle.exists(n - 1) &&
+                lead_cycle[n-1] == lead_cycle[n] &&
+                trail_cycle[n-1] == lead_cycle[n-1] + latency - 1 &&
+                ((trail_todo.size() != 0 && items[k].seq == trail_todo[0].seq + 1'b1) ||
+                 delivered_next == n - 1)) begin
+              late_events++;
+              if (cycle != lead_cycle[n] + latency) begin
+                fail($sformatf(
+                     "trailing record %s %0d cycles after its lead record, expected %0d",
+                     item_str(
+                         items[k]
+                     ),
+                     cycle - lead_cycle[n],
+                     latency
+                     ));
+              end
+            end else if (cycle > lead_cycle[n] + latency - 1) begin
+              fail($sformatf(
+                   "trailing record %s %0d cycles after its lead record, cut-off %0d",
+                   item_str(
+                       items[k]
+                   ),
+                   cycle - lead_cycle[n],
+                   latency - 1
+                   ));
+            end
+          end
         end
         if (trail_todo.size() != 0 && items[k].seq == trail_todo[0].seq + 1'b1) begin
           if (lead_cycle.exists(
@@ -634,6 +670,7 @@ module tb_irq_sync;
           void'(trail_todo.pop_front());
           void'(todo_late.pop_front());
           void'(todo_nmi.pop_front());
+          delivered_next = n;
         end else if (todo_valid && trail_todo.size() != 0 && seq_before(
                 trail_todo[0].seq + 1'b1, items[k].seq
             )) begin
@@ -1379,6 +1416,7 @@ module tb_irq_sync;
     reset_phase = $test$plusargs("midreset");
     wrap_phase  = $test$plusargs("wrap");
     cutoff      = $test$plusargs("cutoff");
+    late_cutoff = $test$plusargs("late_cutoff");
     if (!$value$plusargs("trail_lag=%d", trail_lag)) trail_lag = -1;
     if (!$value$plusargs("case=%s", scenario)) scenario = "";
     if (!$value$plusargs("handler_wfi=%d", handler_wfi)) handler_wfi = 20;
@@ -1391,6 +1429,7 @@ module tb_irq_sync;
     trail.handler_max = handler_max;
     errors = 0;
     cycle = 0;
+    delivered_next = -1;
     clear_model();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -1434,6 +1473,10 @@ module tb_irq_sync;
       $display("%0d events with S retired L - 2 cycles late and S + 1 on the same lead cycle",
                tight_events);
       if (tight_events == 0) fail("no event tested the cut-off at the largest lag");
+    end
+    if (late_cutoff) begin
+      $display("%0d records one cycle late after S or S + 1 at its cut-off", late_events);
+      if (late_events == 0) fail("no record followed S or S + 1 at its cut-off");
     end
     if (diverge) begin
       $display(
