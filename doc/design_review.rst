@@ -353,8 +353,8 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        one stall cycle per interrupt or wake. The specification gives it as the fourth limit
        of the lead fence and in the cut-off paragraph, the reference model requires it, and
        assertion ``a_event_hold`` checks it in the unit.
-     - ``unit_irq_sync_wfi_pairs_l8``, ``test_wfi_loop_l8`` (jump, load and line loops, in
-       detect-only and rollback modes)
+     - ``unit_irq_sync_wfi_pairs_l8``, ``unit_irq_sync_lag8_late``, ``test_wfi_loop_l8``
+       (jump, load and line loops, in detect-only and rollback modes)
      - passes
    * - DR-37
      - The plan applied the hold for a sleeping lead with a nearly full log without a replay
