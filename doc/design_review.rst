@@ -388,6 +388,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        first cycle it is presented and that the fence is open from the next cycle.
      - ``unit_irq_replay_read_miss``, assertions ``a_fence_open_at_miss`` and
        ``a_fence_open_after_miss``
+     - passes
    * - DR-40
      - A lead read accepted in the cycle before a rollback halt was taken by the mux in that
        cycle, answered locally in the halt and still sent on the master two cycles into it.
@@ -404,7 +405,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``unit_lead_path_s1``, ``unit_lead_path_s2``, ``test_replay_wfi_s3``, assertions
        ``a_rd_halt``, ``a_se_sent_taken`` and ``a_ar_lead_next``
      - passes
-   * - DR-40
+   * - DR-41
      - The cut-off paragraph gave the trailing core the L - 2 cycles of slack of normal
        operation at an event too, but then required it to retire S no more than L - 2 cycles
        after the lead. S + 1 takes a trailing cycle of its own, so a trailing core that
