@@ -353,8 +353,8 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        one stall cycle per interrupt or wake. The specification gives it as the fourth limit
        of the lead fence and in the cut-off paragraph, the reference model requires it, and
        assertion ``a_event_hold`` checks it in the unit.
-     - ``unit_irq_sync_wfi_pairs_l8``, ``test_wfi_loop_l8`` (jump, load and line loops, in
-       detect-only and rollback modes)
+     - ``unit_irq_sync_wfi_pairs_l8``, ``unit_irq_sync_lag8_late``, ``test_wfi_loop_l8``
+       (jump, load and line loops, in detect-only and rollback modes)
      - passes
    * - DR-37
      - The plan applied the hold for a sleeping lead with a nearly full log without a replay
@@ -388,6 +388,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        first cycle it is presented and that the fence is open from the next cycle.
      - ``unit_irq_replay_read_miss``, assertions ``a_fence_open_at_miss`` and
        ``a_fence_open_after_miss``
+     - passes
    * - DR-40
      - A lead read accepted in the cycle before a rollback halt was taken by the mux in that
        cycle, answered locally in the halt and still sent on the master two cycles into it.
@@ -458,3 +459,14 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        only for their next record.
      - core-model monitor check (requested)
      - open
+   * - DR-46
+     - The cut-off paragraph gave the trailing core the L - 2 cycles of slack of normal
+       operation at an event too, but then required it to retire S no more than L - 2 cycles
+       after the lead. S + 1 takes a trailing cycle of its own, so a trailing core that
+       retires S, or S + 1, at its own cut-off makes the next record late by one cycle when
+       the lead retired the two in one cycle.
+     - medium, documentation
+     - The specification gives the slack at S as L - 3 cycles, once, with its reason.
+     - ``unit_irq_sync_lag8_late`` (every record at lag L - 1, where exactly the predicted
+       records are one cycle late), ``unit_irq_sync_lag8`` (lag L - 2, no record late)
+     - passes
