@@ -113,8 +113,11 @@ typedef struct {
   int local;          /* answered locally in a halt */
   int from_retained;  /* answered from a retained entry in a replay */
   int64_t retained_no;
+  int64_t retained_read;  /* read whose response fills that entry */
+  int retained_known;     /* the entry's answer, kept for a later rollback */
+  uint64_t retained_data;
+  int retained_resp;
   int to_send;        /* must still go to the interconnect */
-  int may_send;       /* accepted before a halt, may still go out */
   int sent;
   int64_t sent_at;    /* AR handshake on the interconnect */
   int64_t first_valid;
@@ -462,6 +465,7 @@ static struct {
   struct { uint64_t data; uint32_t strb; int last; int64_t cycle; } m_w[16];
   int m_w_count;
   int m_arvalid;
+  int m_ar_waiting;          /* ARVALID high without a handshake in the cycle before */
   int m_awvalid;
   int m_wvalid;
   int m_rready;
@@ -527,6 +531,7 @@ static struct {
   int vseq_valid_at_stop;
   uint64_t verify_at_stop;
   int64_t max_lag;
+  int64_t halt_reads[2][3];  /* reads accepted two, one and no cycles before a rollback halt */
 
   /* Trailing-core traffic through the master in split mode */
   struct {
@@ -1644,6 +1649,8 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
   m.lead_reads++;
 
   if (in_halt()) {
+    if (m.halt.kind == HALT_ROLLBACK && m.cycle == m.halt.rise && r->legal)
+      m.halt_reads[!r->se][2]++;
     r->local = 1;
     r->known = 1;
     r->known_at = m.cycle;
@@ -1677,6 +1684,7 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
     if (k->addr == addr && k->size == size && k->len == len) {
       r->from_retained = 1;
       r->retained_no = m.retained_next;
+      r->retained_read = k->lead_read;
       m.retained_next++;
       m.replayed_reads++;
       if (k->filled) {
@@ -1684,6 +1692,9 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
         r->known_at = m.cycle;
         r->data = k->data;
         r->resp = k->resp;
+        r->retained_known = 1;
+        r->retained_data = k->data;
+        r->retained_resp = k->resp;
         lq_fill(r->lq_no, r->data, r->resp);
       }
       return;
@@ -1699,33 +1710,9 @@ static lread_t *next_to_send(void) {
   return &m.rd[m.rd_send % RD_RING];
 }
 
-/* Oldest read that a halt left free to go out or not */
-static int64_t optional_send(uint32_t addr, int size) {
-  for (int64_t n = m.rd_head; n < m.rd_tail; n++) {
-    lread_t *r = &m.rd[n % RD_RING];
-    if (r->may_send && !r->sent) {
-      if (r->addr == addr && r->size == size) return n;
-      return -1;
-    }
-  }
-  return -1;
-}
-
 static void lead_read_sent(int id, uint32_t addr, int len, int size, int burst, int lock,
                            int cache, int prot, int qos) {
   lread_t *r;
-  int64_t optional = optional_send(addr, size);
-  if (optional >= 0) {
-    r = &m.rd[optional % RD_RING];
-    r->may_send = 0;
-    r->sent = 1;
-    r->sent_at = m.cycle;
-    if (r->se) m.se_reads++;
-    m.msent[m.msent_tail % RD_RING] = optional;
-    m.msent_tail++;
-    trace("lead read %08x sent after the halt rose", addr);
-    return;
-  }
   r = next_to_send();
   if (!r) {
     error(REF_CAT_PORT, "read of %08x sent to the interconnect with no lead read waiting", addr);
@@ -1739,6 +1726,10 @@ static void lead_read_sent(int id, uint32_t addr, int len, int size, int burst, 
           burst, lock, cache, prot, qos);
   if (r->accepted >= m.halt.rise && in_halt())
     error(REF_CAT_PORT, "read of %08x presented during a halt was sent", addr);
+  if (in_halt() && (r->first_valid < 0 || r->first_valid >= m.halt.rise))
+    error(REF_CAT_PORT, "read of %08x first offered on the interconnect during a halt", addr);
+  if (r->local && r->first_valid >= 0 && r->first_valid < m.halt.rise)
+    trace("lead read %08x sent as an orphan", addr);
   r->to_send = 0;
   r->sent = 1;
   r->sent_at = m.cycle;
@@ -1759,6 +1750,11 @@ static void retained_fill_from(int64_t number, uint64_t data, int resp) {
     /* A replayed read that waited for this fill is answered now */
     for (int64_t n = m.rd_head; n < m.rd_tail; n++) {
       lread_t *r = &m.rd[n % RD_RING];
+      if (r->from_retained && r->retained_no == i && !r->retained_known) {
+        r->retained_known = 1;
+        r->retained_data = data;
+        r->retained_resp = resp;
+      }
       if (r->from_retained && r->retained_no == i && !r->known) {
         r->known = 1;
         r->known_at = m.cycle;
@@ -1848,8 +1844,8 @@ static void halt_answer_reads(void) {
     r->known_at = m.cycle;
     r->data = 0;
     r->resp = 0;
-    if (r->to_send) r->may_send = 1;
-    r->to_send = 0;
+    /* Only a read offered on the master before the halt rose still goes out */
+    if (r->to_send && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) r->to_send = 0;
   }
   for (int64_t n = m.trd_head; n < m.trd_tail; n++) m.trd[n % RD_RING].local = 1;
 }
@@ -1984,7 +1980,9 @@ static void build_retained(void) {
     retained_t *k;
     if (!e->se) continue;
     r = &m.rd[e->lead_read % RD_RING];
-    if (!r->sent) break;
+    /* A read the replay answered from its entry went out once before; any other counts
+       as sent only when it was offered on the master before the halt rose */
+    if (!r->from_retained && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) break;
     if (m.retained_count >= (int)(sizeof m.retained / sizeof m.retained[0])) break;
     k = &m.retained[m.retained_count++];
     memset(k, 0, sizeof *k);
@@ -1992,9 +1990,13 @@ static void build_retained(void) {
     k->size = e->size;
     k->len = e->len;
     k->sent = 1;
-    k->lead_read = e->lead_read;
+    k->lead_read = r->from_retained ? r->retained_read : e->lead_read;
     /* The fill is the real response, never the local answer of the halt */
-    if (r->real_known) {
+    if (r->from_retained && r->retained_known) {
+      k->filled = 1;
+      k->data = r->retained_data;
+      k->resp = r->retained_resp;
+    } else if (r->real_known) {
       k->filled = 1;
       k->data = r->real_data;
       k->resp = r->real_resp;
@@ -2032,6 +2034,10 @@ static void start_halt(void) {
   /* A full buffer is one at its own limit, and a write error counts from the
      detection allowance of 8 cycles before the fault to the end of the halt. */
   if (kind == HALT_ROLLBACK) {
+    for (int64_t n = m.rd_head; n < m.rd_tail; n++) {
+      lread_t *r = &m.rd[n % RD_RING];
+      if (r->legal && r->accepted >= m.cycle - 2) m.halt_reads[!r->se][r->accepted - m.cycle + 2]++;
+    }
     m.halt.sb_full = m.rb_fault.room_short;
     m.halt.werr_seen = m.last_werr_cycle >= m.halt.fault_at - 8;
     if (m.halt.sb_full) m.halt_sb_full++;
@@ -2156,7 +2162,6 @@ static void end_halt(void) {
   m.loads++;
 
   /* New path from the loaded state */
-  for (int64_t n = m.rd_head; n < m.rd_tail; n++) m.rd[n % RD_RING].may_send = 0;
   m.lead_next = loaded_seq;
   m.trail_next = loaded_seq;
   /* lead_last and trail_last follow the load in the cycle halt_req falls */
@@ -3051,6 +3056,10 @@ static void lead_port_rules(void) {
       m.cycle >= next->accepted + 1 && m.cycle > m.halt.rise + 4)
     error(REF_CAT_PORT, "lead read of %08x accepted in cycle %lld not sent by the next cycle",
           next->addr, (long long)next->accepted);
+  /* No lead read is offered on the master from the rise of halt_req until it falls */
+  if (lockstep() && m.halt_req[0] && m.m_arvalid && !m.m_ar_waiting)
+    error(REF_CAT_PORT, "lead read offered on the interconnect in cycle %lld of a halt",
+          (long long)(m.cycle - m.halt.rise));
   if (next && m.m_arvalid && next->first_valid < 0) {
     next->first_valid = m.cycle;
     if (next->se && se_store_waiting())
@@ -3290,6 +3299,7 @@ void hlsc_ref_end(int64_t cycle) {
   if (lockstep() && (!m.m_rready || !m.m_bready))
     error(REF_CAT_PORT, "interconnect RREADY %d BREADY %d in lockstep", m.m_rready, m.m_bready);
   sb_advance_head();
+  m.m_ar_waiting = m.m_arvalid && !now_obs.m_ar.valid;
 
   /* Trailing load addresses once the entries are filled */
   for (int64_t n = m.trd_head; n < m.trd_tail; n++) trail_check_address(&m.trd[n % RD_RING]);
@@ -3408,6 +3418,12 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_RB_TRAIL_READS: return m.rb_last.trail_reads;
   case REF_N_SPLIT_WRITES_WAITING: return m.sp.wr_n;
   case REF_N_SPLIT_LOCAL_AFTER_SAFE: return m.sp.local_after_safe;
+  case REF_N_HALT_SE_READS_BEFORE2: return m.halt_reads[0][0];
+  case REF_N_HALT_SE_READS_BEFORE1: return m.halt_reads[0][1];
+  case REF_N_HALT_SE_READS_AT: return m.halt_reads[0][2];
+  case REF_N_HALT_READS_BEFORE2: return m.halt_reads[1][0];
+  case REF_N_HALT_READS_BEFORE1: return m.halt_reads[1][1];
+  case REF_N_HALT_READS_AT: return m.halt_reads[1][2];
   case REF_N_TRAIL_LAST_DEADLINE:
     return m.trail_count > 0 ? m.lead_deadline[(uint16_t)(m.trail_next - 1u)] : -1;
   case REF_N_LAST_FAULT_AT: return m.last_fault_at;

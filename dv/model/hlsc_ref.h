@@ -140,6 +140,12 @@ enum hlsc_ref_counter {
   REF_N_SPLIT_BERR_TRAIL,
   REF_N_SPLIT_WRITES_WAITING,   /* trailing writes complete at the port, not yet on the master */
   REF_N_SPLIT_LOCAL_AFTER_SAFE, /* legal trailing writes answered locally after the safe state */
+  REF_N_HALT_SE_READS_BEFORE2,  /* side-effecting lead reads accepted two cycles before a rollback halt */
+  REF_N_HALT_SE_READS_BEFORE1,
+  REF_N_HALT_SE_READS_AT,       /* and in its first cycle */
+  REF_N_HALT_READS_BEFORE2,     /* the same for ordinary lead reads */
+  REF_N_HALT_READS_BEFORE1,
+  REF_N_HALT_READS_AT,
   REF_N_COUNT
 };
 
