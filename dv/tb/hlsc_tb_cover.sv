@@ -82,13 +82,27 @@ module hlsc_tb_cover
     }
   endgroup
 
+  // Lead reads accepted just before or in the first cycle of a rollback halt
+  covergroup cg_halt_read with function sample(int bin);
+    cp_read: coverpoint bin {
+      bins device_before2   = {0};
+      bins device_before1   = {1};
+      bins device_at        = {2};
+      bins ordinary_before2 = {3};
+      bins ordinary_before1 = {4};
+      bins ordinary_at      = {5};
+    }
+  endgroup
+
   cg_fault  fault_cov  = new();
   cg_mode   mode_cov   = new();
   cg_corner corner_cov = new();
   cg_form   form_cov   = new();
+  cg_halt_read halt_read_cov = new();
 
   longint faults_seen;
   longint corner_seen[5];
+  longint halt_read_seen[6];
   int     last_mode = -1;
   int     last_latency = -1;
 
@@ -125,6 +139,13 @@ module hlsc_tb_cover
       for (int corner = 0; corner < 5; corner++) begin
         if (now_count[corner] != corner_seen[corner]) corner_cov.sample(corner_e'(corner));
         corner_seen[corner] = now_count[corner];
+      end
+
+      for (int bin = 0; bin < 6; bin++) begin
+        longint reads;
+        reads = model_count(counter_e'(int'(N_HALT_SE_READS_BEFORE2) + bin));
+        if (reads != halt_read_seen[bin]) halt_read_cov.sample(bin);
+        halt_read_seen[bin] = reads;
       end
     end
   end

@@ -1,0 +1,257 @@
+  // READS AT A ROLLBACK HALT
+  // Each round holds the W beat of a store, lets the trailing core show that
+  // store with a wrong PC, and lets the W beat go so that the read behind it
+  // is accepted one or two cycles before halt_req rises. The halt follows the
+  // compare fault by a fixed number of cycles, which the test learns from the
+  // first rounds. A read in the first cycle of the halt needs a presented read
+  // that the subsystem holds off, so the last two rounds drop a store's write,
+  // which holds verification until the write timeout, and fill the empty load
+  // queue with exactly its 256 entries before the read.
+  localparam int unsigned HALT_ROUNDS    = 24;
+  localparam int unsigned HALT_PAD       = 24;
+  localparam int unsigned HALT_FILL      = 256;   // load-queue entries
+  localparam int          HALT_RESULTS   = 16'h100;   // from s0
+  localparam logic [31:0] HALT_CMD_VALUE = 32'hC0DE_0000;
+
+  typedef enum int {
+    HALT_READ_SE,
+    HALT_READ_ORDINARY
+  } halt_read_e;
+
+  function automatic halt_read_e halt_round_kind(int unsigned round);
+    return round % 2 == 0 ? HALT_READ_SE : HALT_READ_ORDINARY;
+  endfunction
+
+  function automatic void halt_pad(hlsc_tb_asm image, string name);
+    image.label(name);
+    for (int pad = 0; pad < HALT_PAD; pad++) image.addi(A1, A1, 1);
+  endfunction
+
+  function automatic void halt_read(hlsc_tb_asm image, halt_read_e kind, int result);
+    image.lw(A0, S1, kind == HALT_READ_SE ? DEV_FIFO_OFFSET : DEV_CMD_OFFSET);
+    image.sw(A0, S0, result);
+  endfunction
+
+  function automatic hlsc_tb_asm halt_read_program();
+    hlsc_tb_asm image;
+    image = new();
+    emit_vectors(image);
+    emit_init(image, '0, 1'b0);
+    image.li(A2, HALT_CMD_VALUE);
+    image.sw(A2, S1, DEV_CMD_OFFSET);
+    image.li(T1, 3000);
+    image.label("settle");
+    image.addi(T1, T1, -1);
+    image.bnez(T1, "settle");
+    for (int unsigned round = 0; round < HALT_ROUNDS; round++) begin
+      halt_pad(image, $sformatf("pad_%0d", round));
+      image.sw(A1, S0, 0);
+      image.label($sformatf("load_%0d", round));
+      halt_read(image, halt_round_kind(round), HALT_RESULTS + 4 * int'(round));
+    end
+    for (int unsigned fill = 0; fill < 2; fill++) begin
+      image.li(T1, 400);
+      image.label($sformatf("fill_wait_%0d", fill));
+      image.addi(T1, T1, -1);
+      image.bnez(T1, $sformatf("fill_wait_%0d", fill));
+      halt_pad(image, $sformatf("fill_pad_%0d", fill));
+      image.sw(A1, S0, 4);
+      for (int load = 0; load < HALT_FILL; load++) image.lw(A3, S0, 8);
+      halt_read(image, halt_round_kind(fill), HALT_RESULTS + 4 * int'(HALT_ROUNDS + fill));
+    end
+    emit_idle(image);
+    return image;
+  endfunction
+
+  // Waits until the lead is past the first half of a pad, so that the store
+  // before it has been written
+  task automatic wait_in_pad(string name, longint unsigned limit);
+    logic [31:0]     from;
+    longint unsigned start_cycle;
+    from        = prog.addr_of(name) + 4 * (HALT_PAD / 2);
+    start_cycle = tb_cycle;
+    while (!(lead_core.state().pc >= from && lead_core.state().pc < from + 2 * HALT_PAD) &&
+           tb_cycle < start_cycle + limit)
+      cycles(1);
+    expect_that(tb_cycle < start_cycle + limit, $sformatf("lead did not reach %s", name));
+  endtask
+
+  function automatic longint halt_bin(halt_read_e kind, int offset);
+    case ({kind == HALT_READ_ORDINARY, offset == -1, offset == 0})
+      3'b000:  return model_count(N_HALT_SE_READS_BEFORE2);
+      3'b010:  return model_count(N_HALT_SE_READS_BEFORE1);
+      3'b001:  return model_count(N_HALT_SE_READS_AT);
+      3'b100:  return model_count(N_HALT_READS_BEFORE2);
+      3'b110:  return model_count(N_HALT_READS_BEFORE1);
+      default: return model_count(N_HALT_READS_AT);
+    endcase
+  endfunction
+
+  // One aimed round: returns the offset of the acceptance from the rise
+  task automatic halt_aimed_round(int unsigned round, int offset, int decide, bit hold_ar,
+                                  output int seen);
+    logic [SEQ_W-1:0] store_seq;
+    longint           deadline;
+    longint           target;
+    longint           accepted;
+    longint           reads;
+    longint unsigned  start_cycle;
+    wait_in_pad($sformatf("pad_%0d", round), 40000);
+    lead_core.knobs.hold_w = 1'b1;
+    start_cycle = tb_cycle;
+    while (lead_core.state().pc != prog.addr_of($sformatf("load_%0d", round)) &&
+           tb_cycle < start_cycle + 2000)
+      cycles(1);
+    store_seq = lead_core.last_seq();
+    trail_core.corrupt_record_at(store_seq, FLD_PC, 32'h0000_0010);
+    deadline = hlsc_ref_lead_deadline(int'(store_seq));
+    target   = deadline + decide + offset;
+    while (longint'(tb_cycle) < target - 1) cycles(1);
+    reads = model_count(N_LEAD_READS);
+    lead_core.knobs.hold_w = 1'b0;
+
+    // The read's AR handshake is counted by the edge that ends its cycle
+    accepted = -1;
+    while (accepted < 0 && tb_cycle < start_cycle + 4000) begin
+      cycles(1);
+      if (model_count(N_LEAD_READS) != reads) accepted = longint'(tb_cycle) - 1;
+      if (hold_ar && longint'(tb_cycle) == target) mem.ar_ready_pct = 0;
+    end
+    if (hold_ar) begin
+      while (longint'(tb_cycle) < target + 6) cycles(1);
+      mem.ar_ready_pct = 100;
+    end
+    wait_rollbacks(model_count(N_ROLLBACKS) + 1, 40000);
+    seen = int'(accepted - model_count(N_RB_RISE));
+    notes.push_back($sformatf("round %0d: %s read aimed at %0d, accepted %0d cycles from the rise",
+                              round, halt_round_kind(round) == HALT_READ_SE ? "device" : "ordinary",
+                              offset, seen));
+  endtask
+
+  // A dropped write holds verification until the timeout, so the load queue
+  // fills and the last read waits at the port until the halt
+  task automatic halt_fill_round(int unsigned fill);
+    wait_in_pad($sformatf("fill_pad_%0d", fill), 400000);
+    lead_core.drop_next_write();
+    wait_rollbacks(model_count(N_ROLLBACKS) + 1, 40000);
+  endtask
+
+  task automatic test_read_at_halt();
+    int unsigned latency;
+    int          decide;
+    int          faults;
+    int          aimed_hits[2][4];
+    longint      pops;
+    longint      device_reads[logic [31:0]];
+    logic [31:0] fifo_values[$];
+    latency = 8;
+    void'($value$plusargs("LAT=%d", latency));
+    load_program(halt_read_program());
+    lead_core.knobs.full_rate();
+    trail_core.knobs.full_rate();
+    mem.ar_ready_pct      = 100;
+    mem.read_latency_min  = 2;
+    mem.read_latency_max  = 2;
+    start();
+    reg_write(REG_REGION_BASE + 12'h0, DEV_FIFO);
+    reg_write(REG_REGION_BASE + 12'h4, ~32'h3);
+    reg_write(REG_REGION_BASE + 12'h8, 32'h1);
+    reg_write(REG_WR_TIMEOUT, 32'd4000);
+    transient_faults();
+    resync(latency, MODE_ROLLBACK);
+
+      // Aimed rounds, at each offset of its kind in turn and again where one
+    // was missed. A device read goes out two cycles after its acceptance, so
+    // one accepted three cycles before the rise is the one the interconnect
+    // takes before the halt. That one and an ordinary read two cycles before
+    // meet an interconnect that holds ARREADY low across the rise.
+    decide = 2;
+    faults = 0;
+    for (int unsigned round = 0; round < HALT_ROUNDS; round++) begin
+      halt_read_e kind;
+      int         offset;
+      int         seen;
+      kind   = halt_round_kind(round);
+      offset = 0;
+      for (int aim = kind == HALT_READ_SE ? -3 : -2; aim < 0 && offset == 0; aim++)
+        if (aimed_hits[kind][aim+3] == 0) offset = aim;
+      if (offset == 0) continue;
+      halt_aimed_round(round, offset, decide, offset == (kind == HALT_READ_SE ? -3 : -2), seen);
+      faults++;
+      if (seen >= -3 && seen <= 0) aimed_hits[kind][seen+3]++;
+      if (seen != offset && seen >= -5 && seen <= 2) decide += offset - seen;
+    end
+
+    // A read held at the port into the first cycle of the halt
+    for (int unsigned fill = 0; fill < 2; fill++) begin
+      halt_fill_round(fill);
+      faults++;
+    end
+
+    wait_lead_at_idle(400000);
+    drain(latency);
+    read_status();
+    check_memory();
+
+    // Every device read, by address
+    foreach (mem.dev_events[i]) begin
+      if (mem.dev_events[i].write) continue;
+      if (!device_reads.exists(mem.dev_events[i].addr)) device_reads[mem.dev_events[i].addr] = 0;
+      device_reads[mem.dev_events[i].addr]++;
+      if (mem.dev_events[i].addr == DEV_FIFO) fifo_values.push_back(mem.dev_events[i].data);
+    end
+    pops = HALT_ROUNDS / 2 + 1;
+    expect_that(device_reads.exists(DEV_FIFO) && device_reads[DEV_FIFO] == pops,
+                $sformatf("the device saw %0d reads of its FIFO, the program makes %0d",
+                          device_reads.exists(DEV_FIFO) ? device_reads[DEV_FIFO] : 0, pops));
+    expect_that(mem.fifo_pops == pops, $sformatf("FIFO popped %0d times", mem.fifo_pops));
+
+    // Both cores got the device's answer, once each, in program order
+    begin
+      int unsigned se_index;
+      se_index = 0;
+      for (int unsigned slot = 0; slot < HALT_ROUNDS + 2; slot++) begin
+        logic [31:0] result;
+        logic [31:0] expected;
+        result = mem.ram_word(RAM_WINDOW + HALT_RESULTS + 4 * slot);
+        if (halt_round_kind(slot < HALT_ROUNDS ? slot : slot - HALT_ROUNDS) == HALT_READ_SE) begin
+          expected = se_index < fifo_values.size() ? fifo_values[se_index] : 'x;
+          expect_that(result === expected && expected === FIFO_FIRST + se_index,
+                      $sformatf("device read %0d returned %h, the device answered %h", se_index,
+                                result, expected));
+          se_index++;
+        end else begin
+          expect_that(result === HALT_CMD_VALUE,
+                      $sformatf("ordinary device read %0d returned %h", slot, result));
+        end
+      end
+    end
+
+    expect_that(model_count(N_ROLLBACKS) == faults,
+                $sformatf("%0d rollbacks for %0d faults", model_count(N_ROLLBACKS), faults));
+    expect_that(model_count(N_SAFE) == 0 && model_count(N_REPLAY_FAULTS) == 0,
+                "safe state or replay fault");
+
+    // The device read accepted three cycles before the rise was sent, so its
+    // replay takes the retained answer
+    expect_that(aimed_hits[HALT_READ_SE][0] >= 1, "no device read accepted 3 cycles before a halt");
+    expect_that(model_count(N_REPLAYED_READS) >= 1, "no replayed read took a retained answer");
+    for (int kind = 0; kind < 2; kind++)
+      for (int offset = -2; offset <= 0; offset++) begin
+        longint hits;
+        hits = halt_bin(halt_read_e'(kind), offset);
+        notes.push_back($sformatf("%s reads accepted %0d cycles from the rise: %0d",
+                                  kind == HALT_READ_SE ? "device" : "ordinary", offset, hits));
+        expect_that(hits >= 1, $sformatf("no %s read accepted %0d cycles from a rollback halt",
+                                         kind == HALT_READ_SE ? "device" : "ordinary", offset));
+      end
+    finish(200);
+  endtask
+
+  task automatic run_closure_test(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "test_read_at_halt": fork test_read_at_halt(); join
+      default:             known = 1'b0;
+    endcase
+  endtask
