@@ -1031,10 +1031,38 @@
     finish(1500);
   endtask
 
-  // Detect-only and rollback swap while traffic runs, with a fault in each
-  task automatic test_mode_swap();
+  // A switch between the lockstep modes governs a fault from the cycle after
+  // the write. Each switch is checked with a fault that reaches the fault
+  // manager in the write's access cycle, which the old mode still handles, or
+  // in the cycle after it, which the new mode handles. A safe state ends a run,
+  // so the two switches that lead to one come last, and the second after a
+  // reset.
+  task automatic mode_swap_round(mode_e to_mode, int offset, mode_e governing);
     logic [31:0] status;
-    longint unsigned start_cycle;
+    longint      rollbacks;
+    bit          aimed;
+    rollbacks = model_count(N_ROLLBACKS);
+    mode_write_at_fault(to_mode, offset, aimed);
+    reg_read(REG_STATUS, status);
+    expect_that(status[1:0] == to_mode, $sformatf("STATUS.MODE %0d after the write, expected %0d",
+                                                  status[1:0], to_mode));
+    expect_that(model_count(N_LAST_FAULT_MODE) == governing,
+                $sformatf("write to mode %0d at offset %0d: the model took the fault in mode %0d",
+                          to_mode, offset, model_count(N_LAST_FAULT_MODE)));
+    if (governing == MODE_DETECT) wait_safe_state(3000);
+    else wait_rollbacks(rollbacks + 1, 20000);
+    cycles(100);
+    expect_that(safe_state === (governing == MODE_DETECT),
+                $sformatf("write to mode %0d at offset %0d: safe_state %b", to_mode, offset,
+                          safe_state));
+    expect_that(model_count(N_ROLLBACKS) == rollbacks + (governing == MODE_ROLLBACK),
+                $sformatf("write to mode %0d at offset %0d: %0d rollbacks", to_mode, offset,
+                          model_count(N_ROLLBACKS) - rollbacks));
+    notes.push_back($sformatf("write to mode %0d, fault %0d cycles after it: %s", to_mode, -offset,
+                              safe_state ? "safe state" : "rollback"));
+  endtask
+
+  task automatic test_mode_swap();
     random_program(6000, 1'b0);
     start();
     device_region();
@@ -1042,34 +1070,18 @@
     set_mode(MODE_DETECT);
     wait_records(600, 20000);
 
-    set_mode(MODE_ROLLBACK);
-    cycles(2);
-    reg_read(REG_STATUS, status);
-    expect_that(status[1:0] == MODE_ROLLBACK, $sformatf("STATUS.MODE %0d, expected rollback",
-                                                       status[1:0]));
+    mode_swap_round(MODE_ROLLBACK, -1, MODE_ROLLBACK);
     wait_records(model_count(N_LEAD_RECORDS) + 600, 20000);
-    trail_core.corrupt_record(FLD_PC, 32'h0000_0010);
-    wait_rollbacks(1, 20000);
-    expect_that(safe_state === 1'b0, "safe state after a fault in rollback mode");
-    expect_that(model_count(N_LAST_FAULT_MODE) == MODE_ROLLBACK, "fault not taken in rollback mode");
+    mode_swap_round(MODE_DETECT, 0, MODE_ROLLBACK);
+    wait_records(model_count(N_LEAD_RECORDS) + 600, 20000);
+    mode_swap_round(MODE_ROLLBACK, 0, MODE_DETECT);
+    read_status();
 
+    restart_run();
+    device_region();
+    transient_faults();
     wait_records(model_count(N_LEAD_RECORDS) + 600, 20000);
-    set_mode(MODE_DETECT);
-    cycles(2);
-    reg_read(REG_STATUS, status);
-    expect_that(status[1:0] == MODE_DETECT, $sformatf("STATUS.MODE %0d, expected detect-only",
-                                                     status[1:0]));
-    wait_records(model_count(N_LEAD_RECORDS) + 600, 20000);
-    trail_core.corrupt_record(FLD_PC, 32'h0000_0010);
-    start_cycle = tb_cycle;
-    while (!safe_state && tb_cycle < start_cycle + 3000) cycles(1);
-    expect_that(safe_state === 1'b1, "no safe state after a fault in detect-only mode");
-    expect_that(model_count(N_LAST_FAULT_MODE) == MODE_DETECT, "fault not taken in detect-only mode");
-    expect_that(model_count(N_LAST_FAULT_SRC) == FSRC_COMPARE,
-                $sformatf("last fault from source %0d", model_count(N_LAST_FAULT_SRC)));
-    expect_that(model_count(N_ROLLBACKS) == 1, $sformatf("%0d rollbacks, expected 1",
-                                                        model_count(N_ROLLBACKS)));
-    cycles(200);
+    mode_swap_round(MODE_DETECT, -1, MODE_DETECT);
     read_status();
     drain(64);
     check_memory();
