@@ -473,6 +473,7 @@ static struct {
 
   /* Per-cycle levels of the lead slave */
   int l_arvalid, l_arready, l_awvalid, l_awready, l_wvalid, l_wready, l_rvalid, l_bvalid;
+  int l_ar_waiting;          /* lead ARVALID high without a handshake in the cycle before */
 
   /* Control outputs sampled this cycle */
   int fence_en[2];
@@ -1966,6 +1967,7 @@ static struct {
   int commit_valid[2][2];
   rec_t commit[2][2];
   obs_t s_ar[2], s_r[2], s_aw[2], s_w[2], s_b[2];
+  obs_t s_ar_shown[2];
   obs_t m_ar, m_r, m_aw, m_w, m_b;
   obs_t apb;
 } now_obs;
@@ -2569,6 +2571,10 @@ void hlsc_ref_s_ar(int core, int id, int addr, int len, int size) {
   set_obs(&now_obs.s_ar[core & 1], id, addr, len, size, 0, 0, 0, 0, 0, 0);
 }
 
+void hlsc_ref_s_ar_shown(int core, int id, int addr, int len, int size) {
+  set_obs(&now_obs.s_ar_shown[core & 1], id, addr, len, size, 0, 0, 0, 0, 0, 0);
+}
+
 void hlsc_ref_s_r(int core, int id, int64_t data, int resp, int last) {
   set_obs(&now_obs.s_r[core & 1], id, resp, last, 0, 0, 0, 0, 0, 0, (uint64_t)data);
 }
@@ -3027,6 +3033,22 @@ static void trail_write_channels(void) {
   }
 }
 
+/* A replayed side-effecting read is matched in the first cycle it is presented, and a
+   miss ends the replay there, so the lead fence is open from the next cycle */
+static void replay_match_presented(void) {
+  obs_t *o = &now_obs.s_ar_shown[0];
+  uint32_t addr = (uint32_t)o->b;
+  int first = o->valid && !m.l_ar_waiting;
+  retained_t *k;
+  m.l_ar_waiting = o->valid && !now_obs.s_ar[0].valid;
+  if (!first || !m.replay || in_halt() || m.retained_next >= m.retained_count) return;
+  if (o->c != 0 || !aligned(addr, o->d) || !region_hit(addr)) return;
+  k = &m.retained[m.retained_next];
+  if (k->addr == addr && k->size == o->d && k->len == o->c) return;
+  trace("replayed read %08x presented, retained entry is %08x", addr, k->addr);
+  replay_end(1, "side-effecting read does not match its retained entry");
+}
+
 /* TIMING RULES OF THE LEAD PORT */
 static void lead_port_rules(void) {
   lread_t *next;
@@ -3231,6 +3253,7 @@ void hlsc_ref_end(int64_t cycle) {
   }
 
   /* Core-side ports */
+  replay_match_presented();
   lead_port_rules();
   if (now_obs.s_r[0].valid)
     lead_read_beat(now_obs.s_r[0].a, now_obs.s_r[0].data, now_obs.s_r[0].b, now_obs.s_r[0].c);

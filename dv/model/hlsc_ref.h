@@ -33,6 +33,7 @@ void hlsc_ref_commit(int core, int slot, int pc, int npc, int insn, int rd_we, i
 
 /* CORE-SIDE AXI HANDSHAKES */
 void hlsc_ref_s_ar(int core, int id, int addr, int len, int size);
+void hlsc_ref_s_ar_shown(int core, int id, int addr, int len, int size); /* ARVALID high */
 void hlsc_ref_s_r(int core, int id, int64_t data, int resp, int last);
 void hlsc_ref_s_aw(int core, int id, int addr, int len, int size);
 void hlsc_ref_s_w(int core, int64_t data, int strb, int last);

@@ -233,6 +233,9 @@ module hlsc_tb_monitor
           end
         end
       end
+      if (lead.m_arvalid)
+        hlsc_ref_s_ar_shown(0, int'(lead.m_arid), lead.m_araddr, int'(lead.m_arlen),
+                            int'(lead.m_arsize));
       if (lead.m_arvalid && lead.m_arready) begin
         if (after_reset) board.first_cycle_read = 1'b1;
         hlsc_ref_s_ar(0, int'(lead.m_arid), lead.m_araddr, int'(lead.m_arlen),

@@ -13,6 +13,8 @@ package hlsc_tb_pkg;
                                                int csr_we, int csr_addr, int csr_val, int trap,
                                                int cause, int mtval, int mstatus);
   import "DPI-C" function void hlsc_ref_s_ar(int core, int id, int addr, int len, int size);
+  import "DPI-C" function void hlsc_ref_s_ar_shown(int core, int id, int addr, int len,
+                                                   int size);
   import "DPI-C" function void hlsc_ref_s_r(int core, int id, longint data, int resp, int last);
   import "DPI-C" function void hlsc_ref_s_aw(int core, int id, int addr, int len, int size);
   import "DPI-C" function void hlsc_ref_s_w(int core, longint data, int strb, int last);
