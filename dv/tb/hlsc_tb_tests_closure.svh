@@ -248,10 +248,96 @@
     finish(200);
   endtask
 
+  // REPLAYED DEVICE READ THAT MISSES ITS ENTRY WHILE AN EVENT WAITS
+  // The lead reads the device through a base register that the test flips
+  // just before the read, so its read goes to the wrong word and the trailing
+  // core's read gives a load-address fault. The trailing core runs 200 cycles
+  // behind, so the lead has by then slept in a WFI and taken the line that woke
+  // it, which logs an event after the read. The replay presents the right
+  // address, which misses the retained entry while that event still waits for
+  // the lead, and the model checks that the lead fence is open from the next
+  // cycle. The line is still high, so the lead takes it again live.
+  localparam int unsigned MISS_ROUNDS = 4;
+
+  function automatic hlsc_tb_asm replay_miss_program();
+    hlsc_tb_asm image;
+    image = new();
+    emit_vectors(image);
+    emit_init(image, ALL_IRQ_MASK, 1'b1);
+    image.li(T1, 3000);
+    image.label("settle");
+    image.addi(T1, T1, -1);
+    image.bnez(T1, "settle");
+    for (int unsigned round = 0; round < MISS_ROUNDS; round++) begin
+      image.li(A4, DEV_FIFO);
+      halt_pad(image, $sformatf("miss_pad_%0d", round));
+      image.lw(A0, A4, 0);
+      image.sw(A0, S0, HALT_RESULTS + 4 * int'(round));
+      image.wfi();
+      image.li(T1, 600);
+      image.label($sformatf("miss_wait_%0d", round));
+      image.addi(T1, T1, -1);
+      image.bnez(T1, $sformatf("miss_wait_%0d", round));
+    end
+    emit_idle(image);
+    return image;
+  endfunction
+
+  task automatic test_replay_read_miss();
+    hlsc_tb_irq_knobs irq;
+    load_program(replay_miss_program());
+    irq = get_irq_knobs();
+    irq.enable          = 1'b1;
+    irq.raise_per_mille = 0;
+    irq.lines           = 4'h1;
+    irq.wake_after      = 20;
+    irq.seed            = seed;
+    lead_core.knobs.full_rate();
+    trail_core.knobs.full_rate();
+    start();
+    device_region();
+    transient_faults();
+    resync(256, MODE_ROLLBACK);
+    trail_core.pace_behind(lead_core, 200);
+    for (int unsigned round = 0; round < MISS_ROUNDS; round++) begin
+      longint replays;
+      replays = model_count(N_REPLAY_FAULTS);
+      wait_in_pad($sformatf("miss_pad_%0d", round), 400000);
+      lead_core.flip_register_bit(int'(A4), 2);
+      wait_rollbacks(model_count(N_ROLLBACKS) + 1, 40000);
+      expect_that(model_count(N_RB_EVENTS) >= 1,
+                  $sformatf("round %0d: no event in the log at the fault", round));
+      while (model_count(N_REPLAY_FAULTS) == replays && !safe_state &&
+             model_count(N_ROLLBACKS) == round + 1)
+        cycles(1);
+      expect_that(model_count(N_REPLAY_FAULTS) == replays + 1 &&
+                  model_count(N_LAST_FAULT_SRC) == FSRC_REPLAY,
+                  $sformatf("round %0d: %0d replay faults, last fault from source %0d", round,
+                            model_count(N_REPLAY_FAULTS) - replays,
+                            model_count(N_LAST_FAULT_SRC)));
+    end
+    trail_core.pace_behind(lead_core, 0);
+    wait_lead_at_idle(400000);
+    irq.enable = 1'b0;
+    drain(256);
+    read_status();
+    check_memory();
+    board.check_fifo_once(longint'(mem.fifo_pops));
+    expect_that(mem.fifo_pops == MISS_ROUNDS, $sformatf("FIFO popped %0d times", mem.fifo_pops));
+    expect_that(model_count(N_ROLLBACKS) == MISS_ROUNDS && model_count(N_SAFE) == 0,
+                $sformatf("%0d rollbacks and %0d safe states", model_count(N_ROLLBACKS),
+                          model_count(N_SAFE)));
+    expect_that(board.irq_pair_mismatches == 0 && board.irq_pairs >= MISS_ROUNDS,
+                $sformatf("%0d interrupts taken at one number, %0d at different numbers",
+                          board.irq_pairs, board.irq_pair_mismatches));
+    finish(500);
+  endtask
+
   task automatic run_closure_test(string name, output bit known);
     known = 1'b1;
     case (name)
-      "test_read_at_halt": fork test_read_at_halt(); join
-      default:             known = 1'b0;
+      "test_read_at_halt":     fork test_read_at_halt(); join
+      "test_replay_read_miss": fork test_replay_read_miss(); join
+      default:                 known = 1'b0;
     endcase
   endtask
