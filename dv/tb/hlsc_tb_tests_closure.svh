@@ -1,16 +1,16 @@
   // READS AT A ROLLBACK HALT
   // Each round holds the W beat of a store, lets the trailing core show that
   // store with a wrong PC, and lets the W beat go so that the read behind it
-  // is accepted one or two cycles before halt_req rises. The halt follows the
-  // compare fault by a fixed number of cycles, which the test learns from the
-  // first rounds. A read in the first cycle of the halt needs a presented read
-  // that the subsystem holds off, so the last two rounds drop a store's write,
-  // which holds verification until the write timeout, and fill the empty load
-  // queue with exactly its 256 entries before the read.
+  // is accepted a chosen number of cycles before halt_req rises. The halt
+  // follows the compare fault by a fixed number of cycles, which the test
+  // learns from the first rounds. A read in the first cycle of the halt needs
+  // a presented read that the subsystem holds off, so the last two rounds drop
+  // a store's write, which holds verification until the write timeout, and
+  // fill the empty load queue with exactly its 256 entries before the read.
   localparam int unsigned HALT_ROUNDS    = 24;
   localparam int unsigned HALT_PAD       = 24;
-  localparam int unsigned HALT_FILL      = 256;   // load-queue entries
-  localparam int          HALT_RESULTS   = 16'h100;   // from s0
+  localparam int unsigned HALT_FILL      = 256;  // load-queue entries
+  localparam int          HALT_RESULTS   = 16'h100;  // from s0
   localparam logic [31:0] HALT_CMD_VALUE = 32'hC0DE_0000;
 
   typedef enum int {
