@@ -113,7 +113,7 @@
     set_mode(MODE_DETECT);
     wait_records(200, 20000);
     // The flip waits until no read of the trailing core is in flight
-    while (trail_core.state().pc != image.addr_of("count")) cycles(1);
+    wait_pc_between(trail_core, image.addr_of("count"), image.addr_of("count") + 4, 20000);
     trail_core.flip_register_bit(int'(S2), 4);
     fault_run_end(FSRC_LOADADDR);
     finish(150);
@@ -732,10 +732,7 @@
     device_region();
     transient_faults();
     for (int round = 0; round < 3; round++) begin
-      longint unsigned start_cycle;
-      start_cycle = tb_cycle;
-      while (lead_core.state().pc != image.addr_of("round") + 8 && tb_cycle < start_cycle + 20000)
-        cycles(1);
+      wait_pc_between(lead_core, image.addr_of("round") + 8, image.addr_of("round") + 96, 20000);
       lead_core.flip_register_bit(int'(A0), 0);
       wait_rollbacks(round + 1, 40000);
     end
@@ -774,11 +771,8 @@
     transient_faults();
     // The flip waits until no load of the lead is in flight
     for (int round = 0; round < 3; round++) begin
-      longint unsigned start_cycle;
       wait_records(model_count(N_LEAD_RECORDS) + 40, 20000);
-      start_cycle = tb_cycle;
-      while (lead_core.state().pc != image.addr_of("merge") && tb_cycle < start_cycle + 20000)
-        cycles(1);
+      wait_pc_between(lead_core, image.addr_of("merge"), image.addr_of("merge") + 20, 20000);
       lead_core.flip_register_bit(int'(A3), 2);
       wait_rollbacks(round + 1, 40000);
     end
@@ -1155,9 +1149,7 @@
     for (int round = 0; round < 3; round++) begin
       longint unsigned start_cycle;
       wait_records(model_count(N_LEAD_RECORDS) + 150, 20000);
-      start_cycle = tb_cycle;
-      while (lead_core.state().pc != image.addr_of("merge") && tb_cycle < start_cycle + 20000)
-        cycles(1);
+      wait_pc_between(lead_core, image.addr_of("merge"), image.addr_of("merge") + 64, 20000);
       lead_core.flip_register_bit(int'(S1), 2);
       wait_rollbacks(round + 1, 40000);
       start_cycle = tb_cycle;

@@ -1,3 +1,15 @@
+  // A core retires up to two records a cycle, so a poll for one PC can miss it.
+  // This waits until the next PC lies in a range of at least two instructions.
+  task automatic wait_pc_between(hlsc_tb_core_model core, logic [31:0] from, logic [31:0] to,
+                                 longint unsigned limit);
+    longint unsigned start_cycle;
+    start_cycle = tb_cycle;
+    while (!(core.state().pc >= from && core.state().pc <= to) && tb_cycle < start_cycle + limit)
+      cycles(1);
+    expect_that(core.state().pc >= from && core.state().pc <= to,
+                $sformatf("%s core did not reach %h to %h", core.name, from, to));
+  endtask
+
   // READS AT A ROLLBACK HALT
   // Each round holds the W beat of a store, lets the trailing core show that
   // store with a wrong PC, and lets the W beat go so that the read behind it

@@ -420,8 +420,7 @@
 
     // The flip waits until no read of the trailing core is in flight
     start_cycle = tb_cycle;
-    while (trail_core.state().pc != image.addr_of("count") && tb_cycle < start_cycle + 20000)
-      cycles(1);
+    wait_pc_between(trail_core, image.addr_of("count"), image.addr_of("count") + 4, 20000);
     target = trail_core.next_seq() + SEQ_W'(2);
     trail_core.flip_register_bit(int'(S0), 4);
     trail_core.knobs.rready_pct = 0;
