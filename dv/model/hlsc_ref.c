@@ -474,6 +474,11 @@ static struct {
   /* Per-cycle levels of the lead slave */
   int l_arvalid, l_arready, l_awvalid, l_awready, l_wvalid, l_wready, l_rvalid, l_bvalid;
   int l_ar_waiting;          /* lead ARVALID high without a handshake in the cycle before */
+  int t_rvalid;
+  int64_t r_run_from[2];     /* first cycle of the R beat each core sees now, -1 when none */
+  int r_waiting[2];          /* RVALID high without a handshake in the cycle before */
+  int64_t lead_r_last_at;    /* cycle of the last lead R beat taken */
+  int64_t lead_ar_sent_at;   /* cycle of the last lead AR handshake on the master */
 
   /* Control outputs sampled this cycle */
   int fence_en[2];
@@ -1356,8 +1361,8 @@ static void evaluate(void) {
       store_t *st;
       uint32_t mask = 0;
       /* The pair reported in this cycle was evaluated in the cycle before, which sees a
-         write from the cycle after it completes */
-      if (l->store_no >= m.sb_tail || m.sb[l->store_no % SB_RING].entered >= m.cycle - 1) {
+         write from the second cycle after it completes (capture, then check window) */
+      if (l->store_no >= m.sb_tail || m.sb[l->store_no % SB_RING].entered >= m.cycle - 2) {
         m.last_hold_cycle = m.cycle;
         if (l->hold_start < 0) l->hold_start = m.cycle;
         if (l->room_at != m.cycle && m.room_free_hist[(m.cycle - 2 + HIST) % HIST]) {
@@ -1736,6 +1741,7 @@ static void lead_read_sent(int id, uint32_t addr, int len, int size, int burst, 
   r->to_send = 0;
   r->sent = 1;
   r->sent_at = m.cycle;
+  m.lead_ar_sent_at = m.cycle;
   trace("lead read %08x sent", addr);
   if (r->se) m.se_reads++;
   m.msent[m.msent_tail % RD_RING] = m.rd_send;
@@ -1820,8 +1826,8 @@ static void lead_read_beat(int id, uint64_t data, int resp, int last) {
   } else if (data != r->data || resp != r->resp) {
     /* Local answers start by h + 2, so the two cycles before may still carry
        the real one */
-    int halt_edge = in_halt() && m.cycle <= m.halt.rise + 1 && r->alt_known &&
-                    data == r->alt_data && resp == r->alt_resp;
+    int halt_edge = in_halt() && (m.cycle <= m.halt.rise + 1 || m.r_run_from[0] < m.halt.rise) &&
+                    r->alt_known && data == r->alt_data && resp == r->alt_resp;
     int split_snapshot = r->split_alt_known && data == r->split_alt_data && resp == r->resp;
     if (!halt_edge && !split_snapshot)
       error(REF_CAT_READ, "lead read of %08x got %016llx resp %d, expected %016llx resp %d",
@@ -1832,6 +1838,7 @@ static void lead_read_beat(int id, uint64_t data, int resp, int last) {
           r->len);
   r->beats++;
   if (r->beats > r->len) r->done = 1;
+  m.lead_r_last_at = m.cycle;
 }
 
 /* Answers that a halt gives locally */
@@ -1935,7 +1942,8 @@ static void trail_read_beat(int id, uint64_t data, int resp, int last) {
       error(REF_CAT_READ, "trailing read of %08x accepted in a split-mode halt answered %016llx resp %d, expected OKAY and 0",
             t->addr, (unsigned long long)data, resp);
   } else if (t->local) {
-    if (!(in_halt() && m.cycle <= m.halt.rise + 1) && (data != 0 || resp != 0) && lockstep())
+    if (!(in_halt() && (m.cycle <= m.halt.rise + 1 || m.r_run_from[1] < m.halt.rise)) &&
+        (data != 0 || resp != 0) && lockstep())
       error(REF_CAT_READ, "trailing read answered %016llx resp %d in a halt, expected OKAY and 0",
             (unsigned long long)data, resp);
   } else if (t->lq_no >= m.lq_head && t->lq_no < m.lq_tail) {
@@ -2601,7 +2609,10 @@ void hlsc_ref_s_b(int core, int id, int resp) {
 
 void hlsc_ref_s_levels(int core, int arvalid, int arready, int awvalid, int awready, int wvalid,
                        int wready, int rvalid, int bvalid) {
-  if (core != 0) return;
+  if (core != 0) {
+    m.t_rvalid = rvalid;
+    return;
+  }
   m.l_arvalid = arvalid;
   m.l_arready = arready;
   m.l_awvalid = awvalid;
@@ -3057,6 +3068,14 @@ static void replay_match_presented(void) {
   replay_end(1, "side-effecting read does not match its retained entry");
 }
 
+static int se_response_owed(void) {
+  for (int64_t n = m.msent_head; n < m.msent_tail; n++) {
+    lread_t *r = &m.rd[m.msent[n % RD_RING] % RD_RING];
+    if (r->se && !r->real_known) return 1;
+  }
+  return 0;
+}
+
 /* TIMING RULES OF THE LEAD PORT */
 static void lead_port_rules(void) {
   lread_t *next;
@@ -3073,19 +3092,16 @@ static void lead_port_rules(void) {
     error(REF_CAT_PORT, "lead write held with %d entries in use and %d responses waiting",
           sb_occupancy(), m.lead_b_count);
 
-  /* A read waits only for the open-read, load-queue and retained-entry limits */
+  /* A read waits only for the open-read, load-queue and retained-entry limits. Retained
+     entries are reused in order, and one dropped while its response is still to come stays
+     taken until then, so a side-effecting read may wait for it. */
   if (m.l_arvalid && !m.l_arready && !m.resync_req && !m.safe && open < RD_OPEN_MAX &&
-      (m.lq_tail - m.lq_head) < LQ_ENTRIES - 4 && lq_se_used() < SE_ENTRIES - 1)
+      (m.lq_tail - m.lq_head) < LQ_ENTRIES - 4 && lq_se_used() < SE_ENTRIES - 1 &&
+      !(se_response_owed() && region_hit((uint32_t)now_obs.s_ar_shown[0].b)))
     error(REF_CAT_PORT, "lead read held with %d open and %lld load entries in use", open,
           (long long)(m.lq_tail - m.lq_head));
 
-  /* An ordinary read goes out by the cycle after it was accepted. The
-     specification gives no such bound for a side-effecting read. */
   next = next_to_send();
-  if (next && !next->se && !in_halt() && !m.m_arvalid && next->first_valid < 0 &&
-      m.cycle >= next->accepted + 1 && m.cycle > m.halt.rise + 4)
-    error(REF_CAT_PORT, "lead read of %08x accepted in cycle %lld not sent by the next cycle",
-          next->addr, (long long)next->accepted);
   /* No lead read is offered on the master from the rise of halt_req until it falls */
   if (lockstep() && m.halt_req[0] && m.m_arvalid && !m.m_ar_waiting)
     error(REF_CAT_PORT, "lead read offered on the interconnect in cycle %lld of a halt",
@@ -3097,10 +3113,17 @@ static void lead_port_rules(void) {
             next->addr);
   }
 
-  /* The path adds two cycles to the interconnect's latency, one out and one back, and
-     the merge snapshot is ready three cycles after the acceptance. So the answer shows in
-     the cycle after the interconnect's, or four cycles after the acceptance if that is
-     later, and neither earlier nor later. */
+  /* An ordinary read goes out by the cycle after its acceptance or after the AR handshake
+     of the read before, whichever is later. The specification gives no such bound for a
+     side-effecting read, and in split mode a trailing read can take the master first. */
+  if (next && !next->se && lockstep() && !m.halt_req[0] && next->first_valid < 0 &&
+      m.cycle >= max64(next->accepted, m.lead_ar_sent_at) + 1)
+    error(REF_CAT_PORT, "lead read of %08x accepted in cycle %lld not sent by cycle %lld",
+          next->addr, (long long)next->accepted, (long long)m.cycle);
+
+  /* RVALID rises in the cycle after the latest of the interconnect's beat, the second
+     cycle after the send for a read with a merge snapshot, and the cycle the last beat of
+     the read before was taken, and neither earlier nor later */
   if (m.rd_head < m.rd_tail) {
     lread_t *r = &m.rd[m.rd_head % RD_RING];
     while (r->done && m.rd_head < m.rd_tail) {
@@ -3108,7 +3131,8 @@ static void lead_port_rules(void) {
       r = &m.rd[m.rd_head % RD_RING];
     }
     if (m.rd_head < m.rd_tail && r->sent && !r->local && !r->from_retained && r->beats == 0) {
-      int64_t due = r->known ? max64(r->known_at + 1, r->accepted + 4) : -1;
+      int64_t due = r->known ? max64(r->known_at, m.lead_r_last_at) + 1 : -1;
+      if (!r->se && r->first_valid >= 0) due = max64(due, r->first_valid + 3);
       if (r->known && m.cycle == due && !m.l_rvalid)
         error(REF_CAT_PORT, "lead read of %08x not answered in cycle %lld", r->addr,
               (long long)due);
@@ -3260,7 +3284,14 @@ void hlsc_ref_end(int64_t cycle) {
     m.replay_idle = 0;
   }
 
-  /* Core-side ports */
+  /* Core-side ports. A beat that was valid before a halt rose cannot change, so the
+     start of each beat is kept. */
+  for (int c = 0; c < 2; c++) {
+    int valid = c == 0 ? m.l_rvalid : m.t_rvalid;
+    if (!valid) m.r_run_from[c] = -1;
+    else if (!m.r_waiting[c]) m.r_run_from[c] = cycle;
+    m.r_waiting[c] = valid && !now_obs.s_r[c].valid;
+  }
   replay_match_presented();
   lead_port_rules();
   if (now_obs.s_r[0].valid)

@@ -271,6 +271,9 @@ module hlsc_tb_monitor
         hlsc_ref_s_w(1, trail.m_wdata, int'(trail.m_wstrb), int'(trail.m_wlast));
       if (trail.m_bvalid && trail.m_bready)
         hlsc_ref_s_b(1, int'(trail.m_bid), int'(trail.m_bresp));
+      hlsc_ref_s_levels(1, int'(trail.m_arvalid), int'(trail.m_arready), int'(trail.m_awvalid),
+                        int'(trail.m_awready), int'(trail.m_wvalid), int'(trail.m_wready),
+                        int'(trail.m_rvalid), int'(trail.m_bvalid));
       check_held(trail_r_held, trail.m_rvalid, trail.m_rready,
                  {trail.m_rid, trail.m_rdata, trail.m_rresp, trail.m_rlast}, "trailing R");
       check_held(trail_b_held, trail.m_bvalid, trail.m_bready, {trail.m_bid, trail.m_bresp},
