@@ -345,11 +345,123 @@
     finish(500);
   endtask
 
+  // DEVICE READ STILL OUT WHEN ITS REPLAY ENDS EARLY
+  // The lead reads the device through a base register that the test flips,
+  // so the read goes to the wrong word of the device and its answer is still
+  // 300 cycles away when a compare fault on an earlier record rolls back. The
+  // retained entry is kept unfilled, the replay presents the right address and
+  // ends early, and the new read must wait for the entry's late answer and
+  // then get the data of its own address. A second fault, on the load record
+  // itself, rolls back once more, and its replay takes the new read's value
+  // from the retained entry.
+  localparam int unsigned OWED_ROUNDS = 2;
+
+  function automatic hlsc_tb_asm owed_read_program();
+    hlsc_tb_asm image;
+    image = new();
+    emit_vectors(image);
+    emit_init(image, '0, 1'b0);
+    for (int unsigned round = 0; round < OWED_ROUNDS; round++) begin
+      image.li(T1, 400);
+      image.label($sformatf("owed_wait_%0d", round));
+      image.addi(T1, T1, -1);
+      image.bnez(T1, $sformatf("owed_wait_%0d", round));
+      image.li(A4, DEV_FIFO);
+      halt_pad(image, $sformatf("owed_pad_%0d", round));
+      image.lw(A0, A4, 0);
+      image.sw(A0, S0, HALT_RESULTS + 4 * int'(round));
+    end
+    image.li(T1, 400);
+    image.label("owed_end");
+    image.addi(T1, T1, -1);
+    image.bnez(T1, "owed_end");
+    emit_idle(image);
+    return image;
+  endfunction
+
+  task automatic test_replay_owed_read();
+    longint device_reads[logic [31:0]];
+    load_program(owed_read_program());
+    mem.read_latency_min = 300;
+    mem.read_latency_max = 300;
+    start();
+    device_region();
+    transient_faults();
+    for (int unsigned round = 0; round < OWED_ROUNDS; round++) begin
+      longint          rollbacks;
+      longint          replays;
+      longint          reads;
+      longint unsigned start_cycle;
+      rollbacks = model_count(N_ROLLBACKS);
+      replays   = model_count(N_REPLAY_FAULTS);
+      wait_in_pad($sformatf("owed_pad_%0d", round), 400000);
+      lead_core.flip_register_bit(int'(A4), 2);
+      trail_core.corrupt_record_at(lead_core.next_seq() + SEQ_W'(1), FLD_PC, 32'h0000_0010);
+      wait_rollbacks(rollbacks + 1, 40000);
+      expect_that(model_count(N_RB_LEAD_READS) >= 1,
+                  $sformatf("round %0d: no lead read open at the first fault", round));
+
+      // The replay's read misses, waits for the late answer and goes out again
+      start_cycle = tb_cycle;
+      while (model_count(N_REPLAY_FAULTS) == replays && tb_cycle < start_cycle + 20000) cycles(1);
+      expect_that(model_count(N_REPLAY_FAULTS) == replays + 1,
+                  $sformatf("round %0d: the replay did not end early", round));
+      reads = model_count(N_LEAD_READS);
+      while (model_count(N_LEAD_READS) == reads && tb_cycle < start_cycle + 20000) cycles(1);
+      trail_core.corrupt_record_at(lead_core.next_seq(), FLD_PC, 32'h0000_0010);
+      wait_rollbacks(rollbacks + 2, 40000);
+    end
+    wait_lead_at_idle(400000);
+    drain(64);
+    read_status();
+    check_memory();
+
+    foreach (mem.dev_events[i]) begin
+      if (mem.dev_events[i].write) continue;
+      if (!device_reads.exists(mem.dev_events[i].addr)) device_reads[mem.dev_events[i].addr] = 0;
+      device_reads[mem.dev_events[i].addr]++;
+    end
+    foreach (device_reads[addr])
+      notes.push_back($sformatf("device read %h seen %0d times", addr, device_reads[addr]));
+    expect_that(device_reads.exists(DEV_FIFO) && device_reads[DEV_FIFO] == OWED_ROUNDS,
+                "the device did not see each FIFO read exactly once");
+    expect_that(device_reads.exists(DEV_FIFO + 4) && device_reads[DEV_FIFO + 4] == OWED_ROUNDS,
+                "the device did not see each misdirected read exactly once");
+    for (int unsigned round = 0; round < OWED_ROUNDS; round++) begin
+      logic [31:0] result;
+      result = mem.ram_word(RAM_WINDOW + HALT_RESULTS + 4 * round);
+      expect_that(result === FIFO_FIRST + round,
+                  $sformatf("round %0d: the read returned %h, its own address holds %h", round,
+                            result, FIFO_FIRST + round));
+    end
+    expect_that(model_count(N_REPLAYED_READS) >= OWED_ROUNDS,
+                $sformatf("%0d replayed reads took a retained answer", model_count(N_REPLAYED_READS)));
+    expect_that(model_count(N_ROLLBACKS) == 2 * OWED_ROUNDS && model_count(N_SAFE) == 0,
+                $sformatf("%0d rollbacks, %0d safe states", model_count(N_ROLLBACKS),
+                          model_count(N_SAFE)));
+    finish(200);
+  endtask
+
+  // READ PATH TIMING
+  // An interconnect that often answers in the cycle after its AR handshake and
+  // holds ARREADY low most of the time, so that sends wait and the merge
+  // snapshot, not the interconnect, sets the answer cycle. The model checks
+  // every answer and send cycle exactly. Rollbacks put halts between reads.
+  task automatic test_read_path_timing();
+    random_program(4000, 1'b0);
+    mem.read_latency_min = 0;
+    mem.read_latency_max = 3;
+    mem.ar_ready_pct     = 40;
+    rollback_run(4, 600, 1'b0, 1500);
+  endtask
+
   task automatic run_closure_test(string name, output bit known);
     known = 1'b1;
     case (name)
       "test_read_at_halt":     fork test_read_at_halt(); join
       "test_replay_read_miss": fork test_replay_read_miss(); join
+      "test_read_path_timing": fork test_read_path_timing(); join
+      "test_replay_owed_read": fork test_replay_owed_read(); join
       default:                 known = 1'b0;
     endcase
   endtask
