@@ -113,8 +113,11 @@ typedef struct {
   int local;          /* answered locally in a halt */
   int from_retained;  /* answered from a retained entry in a replay */
   int64_t retained_no;
+  int64_t retained_read;  /* read whose response fills that entry */
+  int retained_known;     /* the entry's answer, kept for a later rollback */
+  uint64_t retained_data;
+  int retained_resp;
   int to_send;        /* must still go to the interconnect */
-  int may_send;       /* accepted before a halt, may still go out */
   int sent;
   int64_t sent_at;    /* AR handshake on the interconnect */
   int64_t first_valid;
@@ -462,6 +465,7 @@ static struct {
   struct { uint64_t data; uint32_t strb; int last; int64_t cycle; } m_w[16];
   int m_w_count;
   int m_arvalid;
+  int m_ar_waiting;          /* ARVALID high without a handshake in the cycle before */
   int m_awvalid;
   int m_wvalid;
   int m_rready;
@@ -469,6 +473,12 @@ static struct {
 
   /* Per-cycle levels of the lead slave */
   int l_arvalid, l_arready, l_awvalid, l_awready, l_wvalid, l_wready, l_rvalid, l_bvalid;
+  int l_ar_waiting;          /* lead ARVALID high without a handshake in the cycle before */
+  int t_rvalid;
+  int64_t r_run_from[2];     /* first cycle of the R beat each core sees now, -1 when none */
+  int r_waiting[2];          /* RVALID high without a handshake in the cycle before */
+  int64_t lead_r_last_at;    /* cycle of the last lead R beat taken */
+  int64_t lead_ar_sent_at;   /* cycle of the last lead AR handshake on the master */
 
   /* Control outputs sampled this cycle */
   int fence_en[2];
@@ -528,6 +538,7 @@ static struct {
   int vseq_valid_at_stop;
   uint64_t verify_at_stop;
   int64_t max_lag;
+  int64_t halt_reads[2][3];  /* reads accepted two, one and no cycles before a rollback halt */
 
   /* Trailing-core traffic through the master in split mode */
   struct {
@@ -1350,8 +1361,8 @@ static void evaluate(void) {
       store_t *st;
       uint32_t mask = 0;
       /* The pair reported in this cycle was evaluated in the cycle before, which sees a
-         write from the cycle after it completes */
-      if (l->store_no >= m.sb_tail || m.sb[l->store_no % SB_RING].entered >= m.cycle - 1) {
+         write from the second cycle after it completes (capture, then check window) */
+      if (l->store_no >= m.sb_tail || m.sb[l->store_no % SB_RING].entered >= m.cycle - 2) {
         m.last_hold_cycle = m.cycle;
         if (l->hold_start < 0) l->hold_start = m.cycle;
         if (l->room_at != m.cycle && m.room_free_hist[(m.cycle - 2 + HIST) % HIST]) {
@@ -1646,6 +1657,8 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
   m.lead_reads++;
 
   if (in_halt()) {
+    if (m.halt.kind == HALT_ROLLBACK && m.cycle == m.halt.rise && r->legal)
+      m.halt_reads[!r->se][2]++;
     r->local = 1;
     r->known = 1;
     r->known_at = m.cycle;
@@ -1679,6 +1692,7 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
     if (k->addr == addr && k->size == size && k->len == len) {
       r->from_retained = 1;
       r->retained_no = m.retained_next;
+      r->retained_read = k->lead_read;
       m.retained_next++;
       m.replayed_reads++;
       if (k->filled) {
@@ -1686,6 +1700,9 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
         r->known_at = m.cycle;
         r->data = k->data;
         r->resp = k->resp;
+        r->retained_known = 1;
+        r->retained_data = k->data;
+        r->retained_resp = k->resp;
         lq_fill(r->lq_no, r->data, r->resp);
       }
       return;
@@ -1701,33 +1718,9 @@ static lread_t *next_to_send(void) {
   return &m.rd[m.rd_send % RD_RING];
 }
 
-/* Oldest read that a halt left free to go out or not */
-static int64_t optional_send(uint32_t addr, int size) {
-  for (int64_t n = m.rd_head; n < m.rd_tail; n++) {
-    lread_t *r = &m.rd[n % RD_RING];
-    if (r->may_send && !r->sent) {
-      if (r->addr == addr && r->size == size) return n;
-      return -1;
-    }
-  }
-  return -1;
-}
-
 static void lead_read_sent(int id, uint32_t addr, int len, int size, int burst, int lock,
                            int cache, int prot, int qos) {
   lread_t *r;
-  int64_t optional = optional_send(addr, size);
-  if (optional >= 0) {
-    r = &m.rd[optional % RD_RING];
-    r->may_send = 0;
-    r->sent = 1;
-    r->sent_at = m.cycle;
-    if (r->se) m.se_reads++;
-    m.msent[m.msent_tail % RD_RING] = optional;
-    m.msent_tail++;
-    trace("lead read %08x sent after the halt rose", addr);
-    return;
-  }
   r = next_to_send();
   if (!r) {
     error(REF_CAT_PORT, "read of %08x sent to the interconnect with no lead read waiting", addr);
@@ -1741,9 +1734,14 @@ static void lead_read_sent(int id, uint32_t addr, int len, int size, int burst, 
           burst, lock, cache, prot, qos);
   if (r->accepted >= m.halt.rise && in_halt())
     error(REF_CAT_PORT, "read of %08x presented during a halt was sent", addr);
+  if (in_halt() && (r->first_valid < 0 || r->first_valid >= m.halt.rise))
+    error(REF_CAT_PORT, "read of %08x first offered on the interconnect during a halt", addr);
+  if (r->local && r->first_valid >= 0 && r->first_valid < m.halt.rise)
+    trace("lead read %08x sent as an orphan", addr);
   r->to_send = 0;
   r->sent = 1;
   r->sent_at = m.cycle;
+  m.lead_ar_sent_at = m.cycle;
   trace("lead read %08x sent", addr);
   if (r->se) m.se_reads++;
   m.msent[m.msent_tail % RD_RING] = m.rd_send;
@@ -1761,6 +1759,11 @@ static void retained_fill_from(int64_t number, uint64_t data, int resp) {
     /* A replayed read that waited for this fill is answered now */
     for (int64_t n = m.rd_head; n < m.rd_tail; n++) {
       lread_t *r = &m.rd[n % RD_RING];
+      if (r->from_retained && r->retained_no == i && !r->retained_known) {
+        r->retained_known = 1;
+        r->retained_data = data;
+        r->retained_resp = resp;
+      }
       if (r->from_retained && r->retained_no == i && !r->known) {
         r->known = 1;
         r->known_at = m.cycle;
@@ -1823,8 +1826,8 @@ static void lead_read_beat(int id, uint64_t data, int resp, int last) {
   } else if (data != r->data || resp != r->resp) {
     /* Local answers start by h + 2, so the two cycles before may still carry
        the real one */
-    int halt_edge = in_halt() && m.cycle <= m.halt.rise + 1 && r->alt_known &&
-                    data == r->alt_data && resp == r->alt_resp;
+    int halt_edge = in_halt() && (m.cycle <= m.halt.rise + 1 || m.r_run_from[0] < m.halt.rise) &&
+                    r->alt_known && data == r->alt_data && resp == r->alt_resp;
     int split_snapshot = r->split_alt_known && data == r->split_alt_data && resp == r->resp;
     if (!halt_edge && !split_snapshot)
       error(REF_CAT_READ, "lead read of %08x got %016llx resp %d, expected %016llx resp %d",
@@ -1835,6 +1838,7 @@ static void lead_read_beat(int id, uint64_t data, int resp, int last) {
           r->len);
   r->beats++;
   if (r->beats > r->len) r->done = 1;
+  m.lead_r_last_at = m.cycle;
 }
 
 /* Answers that a halt gives locally */
@@ -1850,8 +1854,8 @@ static void halt_answer_reads(void) {
     r->known_at = m.cycle;
     r->data = 0;
     r->resp = 0;
-    if (r->to_send) r->may_send = 1;
-    r->to_send = 0;
+    /* Only a read offered on the master before the halt rose still goes out */
+    if (r->to_send && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) r->to_send = 0;
   }
   for (int64_t n = m.trd_head; n < m.trd_tail; n++) m.trd[n % RD_RING].local = 1;
 }
@@ -1938,7 +1942,8 @@ static void trail_read_beat(int id, uint64_t data, int resp, int last) {
       error(REF_CAT_READ, "trailing read of %08x accepted in a split-mode halt answered %016llx resp %d, expected OKAY and 0",
             t->addr, (unsigned long long)data, resp);
   } else if (t->local) {
-    if (!(in_halt() && m.cycle <= m.halt.rise + 1) && (data != 0 || resp != 0) && lockstep())
+    if (!(in_halt() && (m.cycle <= m.halt.rise + 1 || m.r_run_from[1] < m.halt.rise)) &&
+        (data != 0 || resp != 0) && lockstep())
       error(REF_CAT_READ, "trailing read answered %016llx resp %d in a halt, expected OKAY and 0",
             (unsigned long long)data, resp);
   } else if (t->lq_no >= m.lq_head && t->lq_no < m.lq_tail) {
@@ -1972,6 +1977,7 @@ static struct {
   int commit_valid[2][2];
   rec_t commit[2][2];
   obs_t s_ar[2], s_r[2], s_aw[2], s_w[2], s_b[2];
+  obs_t s_ar_shown[2];
   obs_t m_ar, m_r, m_aw, m_w, m_b;
   obs_t apb;
 } now_obs;
@@ -1986,7 +1992,9 @@ static void build_retained(void) {
     retained_t *k;
     if (!e->se) continue;
     r = &m.rd[e->lead_read % RD_RING];
-    if (!r->sent) break;
+    /* A read the replay answered from its entry went out once before; any other counts
+       as sent only when it was offered on the master before the halt rose */
+    if (!r->from_retained && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) break;
     if (m.retained_count >= (int)(sizeof m.retained / sizeof m.retained[0])) break;
     k = &m.retained[m.retained_count++];
     memset(k, 0, sizeof *k);
@@ -1994,9 +2002,13 @@ static void build_retained(void) {
     k->size = e->size;
     k->len = e->len;
     k->sent = 1;
-    k->lead_read = e->lead_read;
+    k->lead_read = r->from_retained ? r->retained_read : e->lead_read;
     /* The fill is the real response, never the local answer of the halt */
-    if (r->real_known) {
+    if (r->from_retained && r->retained_known) {
+      k->filled = 1;
+      k->data = r->retained_data;
+      k->resp = r->retained_resp;
+    } else if (r->real_known) {
       k->filled = 1;
       k->data = r->real_data;
       k->resp = r->real_resp;
@@ -2034,6 +2046,10 @@ static void start_halt(void) {
   /* A full buffer is one at its own limit, and a write error counts from the
      detection allowance of 8 cycles before the fault to the end of the halt. */
   if (kind == HALT_ROLLBACK) {
+    for (int64_t n = m.rd_head; n < m.rd_tail; n++) {
+      lread_t *r = &m.rd[n % RD_RING];
+      if (r->legal && r->accepted >= m.cycle - 2) m.halt_reads[!r->se][r->accepted - m.cycle + 2]++;
+    }
     m.halt.sb_full = m.rb_fault.room_short;
     m.halt.werr_seen = m.last_werr_cycle >= m.halt.fault_at - 8;
     if (m.halt.sb_full) m.halt_sb_full++;
@@ -2158,7 +2174,6 @@ static void end_halt(void) {
   m.loads++;
 
   /* New path from the loaded state */
-  for (int64_t n = m.rd_head; n < m.rd_tail; n++) m.rd[n % RD_RING].may_send = 0;
   m.lead_next = loaded_seq;
   m.trail_next = loaded_seq;
   /* lead_last and trail_last follow the load in the cycle halt_req falls */
@@ -2572,6 +2587,10 @@ void hlsc_ref_s_ar(int core, int id, int addr, int len, int size) {
   set_obs(&now_obs.s_ar[core & 1], id, addr, len, size, 0, 0, 0, 0, 0, 0);
 }
 
+void hlsc_ref_s_ar_shown(int core, int id, int addr, int len, int size) {
+  set_obs(&now_obs.s_ar_shown[core & 1], id, addr, len, size, 0, 0, 0, 0, 0, 0);
+}
+
 void hlsc_ref_s_r(int core, int id, int64_t data, int resp, int last) {
   set_obs(&now_obs.s_r[core & 1], id, resp, last, 0, 0, 0, 0, 0, 0, (uint64_t)data);
 }
@@ -2590,7 +2609,10 @@ void hlsc_ref_s_b(int core, int id, int resp) {
 
 void hlsc_ref_s_levels(int core, int arvalid, int arready, int awvalid, int awready, int wvalid,
                        int wready, int rvalid, int bvalid) {
-  if (core != 0) return;
+  if (core != 0) {
+    m.t_rvalid = rvalid;
+    return;
+  }
   m.l_arvalid = arvalid;
   m.l_arready = arready;
   m.l_awvalid = awvalid;
@@ -3030,6 +3052,30 @@ static void trail_write_channels(void) {
   }
 }
 
+/* A replayed side-effecting read is matched in the first cycle it is presented, and a
+   miss ends the replay there, so the lead fence is open from the next cycle */
+static void replay_match_presented(void) {
+  obs_t *o = &now_obs.s_ar_shown[0];
+  uint32_t addr = (uint32_t)o->b;
+  int first = o->valid && !m.l_ar_waiting;
+  retained_t *k;
+  m.l_ar_waiting = o->valid && !now_obs.s_ar[0].valid;
+  if (!first || !m.replay || in_halt() || m.retained_next >= m.retained_count) return;
+  if (o->c != 0 || !aligned(addr, o->d) || !region_hit(addr)) return;
+  k = &m.retained[m.retained_next];
+  if (k->addr == addr && k->size == o->d && k->len == o->c) return;
+  trace("replayed read %08x presented, retained entry is %08x", addr, k->addr);
+  replay_end(1, "side-effecting read does not match its retained entry");
+}
+
+static int se_response_owed(void) {
+  for (int64_t n = m.msent_head; n < m.msent_tail; n++) {
+    lread_t *r = &m.rd[m.msent[n % RD_RING] % RD_RING];
+    if (r->se && !r->real_known) return 1;
+  }
+  return 0;
+}
+
 /* TIMING RULES OF THE LEAD PORT */
 static void lead_port_rules(void) {
   lread_t *next;
@@ -3046,19 +3092,20 @@ static void lead_port_rules(void) {
     error(REF_CAT_PORT, "lead write held with %d entries in use and %d responses waiting",
           sb_occupancy(), m.lead_b_count);
 
-  /* A read waits only for the open-read, load-queue and retained-entry limits */
+  /* A read waits only for the open-read, load-queue and retained-entry limits. Retained
+     entries are reused in order, and one dropped while its response is still to come stays
+     taken until then, so a side-effecting read may wait for it. */
   if (m.l_arvalid && !m.l_arready && !m.resync_req && !m.safe && open < RD_OPEN_MAX &&
-      (m.lq_tail - m.lq_head) < LQ_ENTRIES - 4 && lq_se_used() < SE_ENTRIES - 1)
+      (m.lq_tail - m.lq_head) < LQ_ENTRIES - 4 && lq_se_used() < SE_ENTRIES - 1 &&
+      !(se_response_owed() && region_hit((uint32_t)now_obs.s_ar_shown[0].b)))
     error(REF_CAT_PORT, "lead read held with %d open and %lld load entries in use", open,
           (long long)(m.lq_tail - m.lq_head));
 
-  /* An ordinary read goes out by the cycle after it was accepted. The
-     specification gives no such bound for a side-effecting read. */
   next = next_to_send();
-  if (next && !next->se && !in_halt() && !m.m_arvalid && next->first_valid < 0 &&
-      m.cycle >= next->accepted + 1 && m.cycle > m.halt.rise + 4)
-    error(REF_CAT_PORT, "lead read of %08x accepted in cycle %lld not sent by the next cycle",
-          next->addr, (long long)next->accepted);
+  /* No lead read is offered on the master from the rise of halt_req until it falls */
+  if (lockstep() && m.halt_req[0] && m.m_arvalid && !m.m_ar_waiting)
+    error(REF_CAT_PORT, "lead read offered on the interconnect in cycle %lld of a halt",
+          (long long)(m.cycle - m.halt.rise));
   if (next && m.m_arvalid && next->first_valid < 0) {
     next->first_valid = m.cycle;
     if (next->se && se_store_waiting())
@@ -3066,10 +3113,17 @@ static void lead_port_rules(void) {
             next->addr);
   }
 
-  /* The path adds two cycles to the interconnect's latency, one out and one back, and
-     the merge snapshot is ready three cycles after the acceptance. So the answer shows in
-     the cycle after the interconnect's, or four cycles after the acceptance if that is
-     later, and neither earlier nor later. */
+  /* An ordinary read goes out by the cycle after its acceptance or after the AR handshake
+     of the read before, whichever is later. The specification gives no such bound for a
+     side-effecting read, and in split mode a trailing read can take the master first. */
+  if (next && !next->se && lockstep() && !m.halt_req[0] && next->first_valid < 0 &&
+      m.cycle >= max64(next->accepted, m.lead_ar_sent_at) + 1)
+    error(REF_CAT_PORT, "lead read of %08x accepted in cycle %lld not sent by cycle %lld",
+          next->addr, (long long)next->accepted, (long long)m.cycle);
+
+  /* RVALID rises in the cycle after the latest of the interconnect's beat, the second
+     cycle after the send for a read with a merge snapshot, and the cycle the last beat of
+     the read before was taken, and neither earlier nor later */
   if (m.rd_head < m.rd_tail) {
     lread_t *r = &m.rd[m.rd_head % RD_RING];
     while (r->done && m.rd_head < m.rd_tail) {
@@ -3077,7 +3131,8 @@ static void lead_port_rules(void) {
       r = &m.rd[m.rd_head % RD_RING];
     }
     if (m.rd_head < m.rd_tail && r->sent && !r->local && !r->from_retained && r->beats == 0) {
-      int64_t due = r->known ? max64(r->known_at + 1, r->accepted + 4) : -1;
+      int64_t due = r->known ? max64(r->known_at, m.lead_r_last_at) + 1 : -1;
+      if (!r->se && r->first_valid >= 0) due = max64(due, r->first_valid + 3);
       if (r->known && m.cycle == due && !m.l_rvalid)
         error(REF_CAT_PORT, "lead read of %08x not answered in cycle %lld", r->addr,
               (long long)due);
@@ -3229,7 +3284,15 @@ void hlsc_ref_end(int64_t cycle) {
     m.replay_idle = 0;
   }
 
-  /* Core-side ports */
+  /* Core-side ports. A beat that was valid before a halt rose cannot change, so the
+     start of each beat is kept. */
+  for (int c = 0; c < 2; c++) {
+    int valid = c == 0 ? m.l_rvalid : m.t_rvalid;
+    if (!valid) m.r_run_from[c] = -1;
+    else if (!m.r_waiting[c]) m.r_run_from[c] = cycle;
+    m.r_waiting[c] = valid && !now_obs.s_r[c].valid;
+  }
+  replay_match_presented();
   lead_port_rules();
   if (now_obs.s_r[0].valid)
     lead_read_beat(now_obs.s_r[0].a, now_obs.s_r[0].data, now_obs.s_r[0].b, now_obs.s_r[0].c);
@@ -3298,6 +3361,7 @@ void hlsc_ref_end(int64_t cycle) {
   if (lockstep() && (!m.m_rready || !m.m_bready))
     error(REF_CAT_PORT, "interconnect RREADY %d BREADY %d in lockstep", m.m_rready, m.m_bready);
   sb_advance_head();
+  m.m_ar_waiting = m.m_arvalid && !now_obs.m_ar.valid;
 
   /* Trailing load addresses once the entries are filled */
   for (int64_t n = m.trd_head; n < m.trd_tail; n++) trail_check_address(&m.trd[n % RD_RING]);
@@ -3416,6 +3480,12 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_RB_TRAIL_READS: return m.rb_last.trail_reads;
   case REF_N_SPLIT_WRITES_WAITING: return m.sp.wr_n;
   case REF_N_SPLIT_LOCAL_AFTER_SAFE: return m.sp.local_after_safe;
+  case REF_N_HALT_SE_READS_BEFORE2: return m.halt_reads[0][0];
+  case REF_N_HALT_SE_READS_BEFORE1: return m.halt_reads[0][1];
+  case REF_N_HALT_SE_READS_AT: return m.halt_reads[0][2];
+  case REF_N_HALT_READS_BEFORE2: return m.halt_reads[1][0];
+  case REF_N_HALT_READS_BEFORE1: return m.halt_reads[1][1];
+  case REF_N_HALT_READS_AT: return m.halt_reads[1][2];
   case REF_N_TRAIL_LAST_DEADLINE:
     return m.trail_count > 0 ? m.lead_deadline[(uint16_t)(m.trail_next - 1u)] : -1;
   case REF_N_LAST_FAULT_AT: return m.last_fault_at;
