@@ -32,6 +32,8 @@ rtl/chk/hlsc_load_repl_chk.sv
 rtl/chk/hlsc_load_repl_bind.sv
 rtl/chk/hlsc_load_repl_queue_proof_chk.sv
 rtl/chk/hlsc_load_repl_queue_proof_bind.sv
+rtl/chk/hlsc_load_repl_log_proof_chk.sv
+rtl/chk/hlsc_load_repl_log_proof_bind.sv
 rtl/chk/hlsc_axi_mux_chk.sv
 rtl/chk/hlsc_axi_mux_bind.sv
 rtl/chk/hlsc_ram_1r1w_chk.sv
