@@ -17,9 +17,11 @@ module hlsc_irq_sync_proof
 
   localparam int unsigned DEPTH = 4;  // log entries
   localparam int unsigned NUM_W = 4;  // counts up to the depth and the appends of a cycle
+  localparam int unsigned LOG_MAX = DEPTH - 1;  // one above the level that masks the lines
 
   typedef logic [NUM_W-1:0] num_t;
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [$clog2(DEPTH):0] ptr_t;
 
   // Lead record kinds drawn by the harness
   localparam logic [1:0] DRAW_OTHER = 2'd0;
@@ -44,8 +46,8 @@ module hlsc_irq_sync_proof
   seq_t             trail_fence_seq;
 
   always_comb begin
-    cfg.cfg      = '0;
-    cfg.cfg.mode = MODE_ROLLBACK;
+    cfg.cfg           = '0;
+    cfg.cfg.mode      = MODE_ROLLBACK;
     cfg.cfg.mode_next = MODE_ROLLBACK;
   end
 
@@ -305,15 +307,18 @@ module hlsc_irq_sync_proof
   end
 
   // PROPERTIES
+  ptr_t occupancy;
   logic due;  // the tracked event is next for the trailing core
   logic driven;
 
-  assign due    = tracked_q && ahead_q == '0;
-  assign driven = event_q.kind == EVT_NMI ? trail_nmi : trail_irq == event_q.lines;
+  assign occupancy = dut.tail_q - dut.head_q;
+  assign due       = tracked_q && ahead_q == '0;
+  assign driven    = event_q.kind == EVT_NMI ? trail_nmi : trail_irq == event_q.lines;
 
   always_comb begin
     if (started_q && rst_n) begin
       p_no_overflow : assert (!dut.overflow);
+      p_occupancy : assert (occupancy <= ptr_t'(LOG_MAX));
       p_held_before : assert (!tracked_q || due || seq_at_or_before(trail_fence_seq, event_q.seq));
       p_retire_delivered :
       assert (!due || !(trail_valid[0] && trail_recs[0].seq == event_q.seq + 1'b1 ||
@@ -328,20 +333,17 @@ module hlsc_irq_sync_proof
   end
 
   // TRAFFIC
-  logic full_seen_q;
   logic [1:0] wraps_q;  // wraps of the trailing pointer, saturating at three
   logic [1:0] head_wraps_q;  // wraps of the head pointer, saturating at three
-  logic high_seen_q;  // the log held all but one entry
+  logic high_seen_q;  // the log held its most entries
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      full_seen_q  <= 1'b0;
       wraps_q      <= '0;
       head_wraps_q <= '0;
       high_seen_q  <= 1'b0;
     end else begin
-      if (dut.tail_q - dut.head_q == (DEPTH + 1)'(DEPTH)) full_seen_q <= 1'b1;
-      if (dut.tail_q - dut.head_q == (DEPTH + 1)'(DEPTH - 1)) high_seen_q <= 1'b1;
+      if (occupancy == ptr_t'(LOG_MAX)) high_seen_q <= 1'b1;
       if (delivered && dut.tptr_q[$clog2(DEPTH)-1:0] == '1 && wraps_q != 2'd3)
         wraps_q <= wraps_q + 2'd1;
 
@@ -354,11 +356,10 @@ module hlsc_irq_sync_proof
   always_comb begin
     if (started_q && rst_n) begin
       c_delivered : cover (due && delivered);
-      c_full : cover (dut.tail_q - dut.head_q == (DEPTH + 1)'(DEPTH));
-      c_delivered_after_full : cover (due && delivered && full_seen_q && event_q.kind == EVT_WAKE);
+      c_delivered_after_high : cover (due && delivered && high_seen_q && event_q.kind == EVT_WAKE);
       c_wrapped : cover (due && delivered && wraps_q == 2'd1);
       c_nmi_delivered : cover (due && delivered && event_q.kind == EVT_NMI);
-      c_high : cover (dut.tail_q - dut.head_q == (DEPTH + 1)'(DEPTH - 1));
+      c_high : cover (occupancy == ptr_t'(LOG_MAX));
       c_lead_held : cover (lead_fence_en_q && asleep_q && lead_count == 2'd0 && lead_irq != '0);
       c_wrapped_twice : cover (high_seen_q && head_wraps_q == 2'd2);
     end

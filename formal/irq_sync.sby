@@ -29,13 +29,16 @@ prep -flatten -top hlsc_irq_sync_proof
 memory_map
 setundef -init -zero
 opt -full
-# The log task checks that the log never overflows. The delivery task takes that as given,
-# so that a dropped event does not hide how the others are delivered.
-log: chformal -assert -remove t:$check n:p_no_overflow %d
+# The log task checks that the log never overflows and never holds more than one entry
+# above the masking level. The delivery task takes the first as given, so that a dropped
+# event does not hide how the others are delivered.
+log: chformal -assert -remove t:$check n:p_no_overflow n:p_occupancy %u %d
+deliver: chformal -assert -remove n:p_occupancy
 deliver: chformal -assert2assume n:p_no_overflow
-# A full log and the double wrap get tasks of their own, so that each result shows by name
-cover: chformal -cover -remove n:c_full n:c_delivered_after_full n:c_wrapped_twice
-fill: chformal -cover -remove t:$check n:c_full n:c_delivered_after_full %u %d
+# The highest occupancy and the double wrap get tasks of their own, so that each result
+# shows by name
+cover: chformal -cover -remove n:c_high n:c_delivered_after_high n:c_wrapped_twice
+fill: chformal -cover -remove t:$check n:c_high n:c_delivered_after_high %u %d
 wrap: chformal -cover -remove t:$check n:c_wrapped_twice %d
 
 [files]

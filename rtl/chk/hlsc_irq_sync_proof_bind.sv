@@ -1,5 +1,7 @@
 // Binding of the event-log proof properties.
-bind hlsc_irq_sync hlsc_irq_sync_proof_chk u_irq_sync_proof_chk (
+bind hlsc_irq_sync hlsc_irq_sync_proof_chk #(
+    .DEPTH(EVT_DEPTH)
+) u_irq_sync_proof_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .mode            (cfg.cfg.mode),
@@ -14,5 +16,7 @@ bind hlsc_irq_sync hlsc_irq_sync_proof_chk u_irq_sync_proof_chk (
     .trail_last_seq  (trail_rec.last_seq),
     .trail_irq       (trail_irq),
     .trail_nmi       (trail_nmi),
-    .trail_fence_seq (trail_fence_seq)
+    .trail_fence_seq (trail_fence_seq),
+    .head            (head_q),
+    .tail            (tail_q)
 );
