@@ -53,8 +53,9 @@ coverage:
 	python3 dv/coverage/run.py --build $(abspath $(BUILD))/coverage --jobs $(JOBS)
 
 # FORMAL PROOFS
+# All tasks at once unless FORMAL_JOBS limits them
 formal:
-	bash formal/run.sh $(abspath $(BUILD))/formal
+	bash formal/run.sh $(abspath $(BUILD))/formal $(FORMAL_JOBS)
 
 # SYNTHESIS AND PROTOCOL MODELS, OUTSIDE CI
 synth:

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Usage: run.sh BUILD_DIR
-# Runs every task of every proof in this folder. A proof that fails, times out or ends
-# undecided fails the run.
+# Usage: run.sh BUILD_DIR [JOBS]
+# Runs every task of every proof in this folder, all at once or JOBS at a time. A proof that
+# fails, times out or ends undecided fails the run.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
-build=${1:?usage: run.sh BUILD_DIR}
+build=${1:?usage: run.sh BUILD_DIR [JOBS]}
+limit=${2:-0}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -25,12 +26,16 @@ for sby_file in "$here"/*.sby; do
   name=$(basename "$sby_file" .sby)
   tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$/d;p}' "$sby_file" | awk '{print $1}')
   for task in $tasks; do
-    rm -rf "${build:?}/${name}_$task" "$build/${name}_$task.time"
+    while [ "$limit" -gt 0 ] && [ "$(jobs -rp | wc -l)" -ge "$limit" ]; do
+      wait -n
+    done
+    rm -rf "${build:?}/${name}_$task" "$build/${name}_$task.time" "$build/${name}_$task.rc"
     (
       start=$SECONDS
       cd "$here" && sby -f -d "$build/${name}_$task" "$sby_file" "$task"
       rc=$?
       echo $((SECONDS - start)) >"$build/${name}_$task.time"
+      echo $rc >"$build/${name}_$task.rc"
       exit $rc
     ) >"$build/${name}_$task.log" 2>&1 &
     names+=("${name}_$task")
@@ -38,10 +43,12 @@ for sby_file in "$here"/*.sby; do
   done
 done
 
+# The exit code is read from the file, because a task that ended while the job limit was
+# waiting has already been reaped.
 for i in "${!pids[@]}"; do
-  wait "${pids[$i]}"
-  rc=$?
+  wait "${pids[$i]}" 2>/dev/null
   dir="$build/${names[$i]}"
+  rc=$(cat "$dir.rc" 2>/dev/null || echo 1)
   status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null || echo NONE)
   took=$(cat "$dir.time" 2>/dev/null || echo 0)
   if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
