@@ -40,6 +40,7 @@ module hlsc_tb_core_monitor
   longint unsigned  traps = 0;
   longint unsigned  halts = 0;
   int unsigned      halt_cycles = 0;
+  int unsigned      fresh_stores = 0;  // stores retired in this cycle
   bit               was_halted = 0;
   bit               loaded = 0;
 
@@ -173,6 +174,7 @@ module hlsc_tb_core_monitor
                              rec.st_addr, addr));
         stores.push_back(rec);
         stores_retired++;
+        fresh_stores++;
       end
     end
 
@@ -237,6 +239,12 @@ module hlsc_tb_core_monitor
 
     if (core_ar && core_w && bus.m_arvalid && bus.m_awvalid)
       tb_error($sformatf("%s: read and write addresses presented together", NAME));
+
+    // A write goes out no earlier than the cycle after its store retires
+    if (core_w && (bus.m_awvalid || bus.m_wvalid) && fresh_stores != 0 &&
+        stores.size() == fresh_stores)
+      tb_error($sformatf("%s: write to %h presented in the cycle its store retired", NAME,
+                         bus.m_awaddr));
 
     // Valid and payload held until accepted
     if (core_ar && ar_waiting &&
@@ -339,6 +347,7 @@ module hlsc_tb_core_monitor
         end
       end
 
+      fresh_stores = 0;
       if (bus.cmt_valid == 2'b10) tb_error($sformatf("%s: slot 1 retired without slot 0", NAME));
       for (int slot = 0; slot < 2; slot++) begin
         hlsc_tb_commit_t rec;

@@ -202,6 +202,7 @@ package hlsc_tb_core_pkg;
 
     // Post-commit store queue, head on the write channel
     local hlsc_tb_access_t   store_queue[$];
+    local longint unsigned   store_cycles[$];  // cycle each store retired in
     local bit                write_open;
     local bit                aw_done;
     local bit                w_done;
@@ -409,6 +410,7 @@ package hlsc_tb_core_pkg;
       load_access  = '0;
       load_id      = '0;
       store_queue.delete();
+      store_cycles.delete();
       write_open   = 1'b0;
       aw_done      = 1'b0;
       w_done       = 1'b0;
@@ -456,6 +458,7 @@ package hlsc_tb_core_pkg;
       if (write_open && aw_done && w_done) begin
         b_wait.push_back(write_id);
         void'(store_queue.pop_front());
+        void'(store_cycles.pop_front());
         write_open = 1'b0;
         aw_done    = 1'b0;
         w_done     = 1'b0;
@@ -662,7 +665,10 @@ package hlsc_tb_core_pkg;
       if (!paced()) return RET_WAIT;
 
       rec = iss.execute('0, 1'b0);
-      if (!rec.trap && rec.st_we) store_queue.push_back(access);
+      if (!rec.trap && rec.st_we) begin
+        store_queue.push_back(access);
+        store_cycles.push_back(cycle);
+      end
       if (!rec.trap && rec.insn == INSN_WFI) begin
         sleeping  = 1'b1;
         wake_wait = 0;
@@ -722,7 +728,8 @@ package hlsc_tb_core_pkg;
 
     local function void drive_write();
       hlsc_tb_access_t head;
-      if (store_queue.size() == 0) begin
+      // A write goes out from the cycle after its store retires
+      if (store_queue.size() == 0 || (!write_open && store_cycles[0] >= cycle)) begin
         out.awvalid = 1'b0;
         out.wvalid  = 1'b0;
         return;
@@ -735,6 +742,7 @@ package hlsc_tb_core_pkg;
         dropped_now    = 1'b1;
         dropped_access = head;
         void'(store_queue.pop_front());
+        void'(store_cycles.pop_front());
         out.awvalid = 1'b0;
         out.wvalid  = 1'b0;
         return;
