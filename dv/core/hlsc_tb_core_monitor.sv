@@ -16,6 +16,7 @@ module hlsc_tb_core_monitor
     logic [XLEN-1:0]   word;     // addressed lane of the read data
     logic              error;
     logic              answered;
+    logic              moved;    // a register flip came after its address
   } read_t;
 
   typedef struct packed {
@@ -105,7 +106,10 @@ module hlsc_tb_core_monitor
 
   function automatic void apply_flips();
     hlsc_tb_flip_t flip;
-    while (model.take_flip(records, flip)) shadow.x[flip.index][flip.bit_index] ^= 1'b1;
+    while (model.take_flip(records, flip)) begin
+      shadow.x[flip.index][flip.bit_index] ^= 1'b1;
+      foreach (reads[i]) reads[i].moved = 1'b1;
+    end
   endfunction
 
   function automatic void compare_state(string when);
@@ -193,7 +197,7 @@ module hlsc_tb_core_monitor
         addr = shadow.x[insn[19:15]] + hlsc_tb_iss::imm_i(insn);
         if (read.error)
           tb_error($sformatf("%s: %s retired a load whose read failed", NAME, record_text(rec)));
-        if (read.addr !== addr || read.size != {1'b0, insn[13:12]})
+        if ((read.addr !== addr && !read.moved) || read.size != {1'b0, insn[13:12]})
           tb_error($sformatf("%s: %s read %h size %0d, registers give %h size %0d", NAME,
                              record_text(rec), read.addr, read.size, addr, insn[13:12]));
         expected = read.word >> (8 * addr[1:0]);
@@ -255,6 +259,11 @@ module hlsc_tb_core_monitor
       tb_error($sformatf("%s: AW changed before it was accepted", NAME));
     if (core_w && w_waiting && (!bus.m_wvalid || {bus.m_wdata, bus.m_wstrb} != w_shown))
       tb_error($sformatf("%s: W changed before it was accepted", NAME));
+    // A read is first presented only for a record its fence admits
+    if (core_ar && bus.m_arvalid && !ar_waiting && bus.fence_en &&
+        !seq_at_or_before(next_seq + SEQ_W'(reads.size()), bus.fence_seq))
+      tb_error($sformatf("%s: read of %h for record %h presented past the fence at %h", NAME,
+                         bus.m_araddr, next_seq + SEQ_W'(reads.size()), bus.fence_seq));
     ar_waiting = core_ar && bus.m_arvalid && !bus.m_arready;
     aw_waiting = core_w && bus.m_awvalid && !bus.m_awready;
     w_waiting  = core_w && bus.m_wvalid && !bus.m_wready;
@@ -289,11 +298,11 @@ module hlsc_tb_core_monitor
       if (stores_retired != writes_done)
         tb_error($sformatf("%s: read of %h issued with %0d older stores not yet written", NAME,
                            bus.m_araddr, stores_retired - writes_done));
-      foreach (reads[i]) begin
-        if (!reads[i].answered) tb_error($sformatf("%s: second read in flight", NAME));
-      end
+      if (reads.size() >= READS_LIMIT || reads.size() >= model.knobs.reads_max)
+        tb_error($sformatf("%s: read of %h with %0d reads open", NAME, bus.m_araddr,
+                           reads.size()));
       reads.push_back('{addr: bus.m_araddr, size: bus.m_arsize, word: '0, error: 1'b0,
-                        answered: 1'b0});
+                        answered: 1'b0, moved: 1'b0});
     end
 
     // Writes, checked against the store records in order

@@ -6,6 +6,7 @@ package hlsc_tb_core_pkg;
 
   localparam int unsigned SQ_DEPTH       = 4;   // post-commit store queue
   localparam int unsigned HALT_LAG_LIMIT = 15;  // a halt request stops retirement within 16 cycles
+  localparam int unsigned READS_LIMIT    = 8;   // reads accepted and not yet retired
 
   // PINS SEEN BY THE MODEL
   typedef struct packed {
@@ -103,6 +104,17 @@ package hlsc_tb_core_pkg;
     return rec;
   endfunction
 
+  // ONE READ OF THE CORE
+  typedef struct packed {
+    hlsc_tb_access_t           access;
+    logic [AXI_ID_W-1:0]       id;
+    logic [SEQ_W-1:0]          seq;
+    logic                      sent;   // AR accepted
+    logic                      done;   // R taken
+    logic [XLEN-1:0]           word;
+    logic                      error;
+  } hlsc_tb_read_t;
+
   // KNOBS
   // Set them while the core is in reset. The random stream restarts from seed
   // at every reset, so a run repeats exactly.
@@ -124,6 +136,7 @@ package hlsc_tb_core_pkg;
     bit              ignore_halt = 1'b0;            // stops at a halt request but never raises halted
     int unsigned     wake_delay = 0;                // cycles asleep after the wake condition shows
     int unsigned     mret_bubble = 0;               // cycles with no retirement after an MRET
+    int unsigned     reads_max = 1;                 // open reads, above 1 read ahead over a run of loads
 
     // Two retirements in every cycle that nothing holds
     function void full_rate();
@@ -190,15 +203,12 @@ package hlsc_tb_core_pkg;
     local bit                loaded;
     local int unsigned       halt_lag;
 
-    // Load at the current boundary
-    local bit                load_open;
-    local bit                ar_pending;
-    local bit                r_pending;
-    local bit                load_done;
-    local logic [XLEN-1:0]   load_word;
-    local bit                load_error;
-    local hlsc_tb_access_t   load_access;
-    local logic [AXI_ID_W-1:0] load_id;
+    // Open reads in program order, the oldest at the current boundary
+    local hlsc_tb_read_t     reads[$];
+    local hlsc_tb_access_t   last_read;
+    local logic [AXI_ID_W-1:0] last_read_id;
+    local int unsigned       reads_peak;
+    local bit                flipped_in_run;  // a register flip may have moved a read's address
 
     // Post-commit store queue, head on the write channel
     local hlsc_tb_access_t   store_queue[$];
@@ -260,7 +270,37 @@ package hlsc_tb_core_pkg;
 
     // A read is out for the next boundary, so that record retires before any interrupt
     function bit load_in_flight();
-      return load_open;
+      return reads.size() != 0;
+    endfunction
+
+    // Reads accepted and not yet retired
+    function int unsigned open_reads();
+      int unsigned count;
+      count = 0;
+      foreach (reads[i]) if (reads[i].sent) count++;
+      return count;
+    endfunction
+
+    // Reads accepted and not yet answered
+    function int unsigned unanswered_reads();
+      int unsigned count;
+      count = 0;
+      foreach (reads[i]) if (reads[i].sent && !reads[i].done) count++;
+      return count;
+    endfunction
+
+    // Reads accepted and not yet answered whose records are at or before seq
+    function int unsigned unanswered_reads_upto(logic [SEQ_W-1:0] seq);
+      int unsigned count;
+      count = 0;
+      foreach (reads[i])
+        if (reads[i].sent && !reads[i].done && seq_at_or_before(reads[i].seq, seq)) count++;
+      return count;
+    endfunction
+
+    // Most reads open at once since reset
+    function int unsigned open_reads_peak();
+      return reads_peak;
     endfunction
 
     function longint unsigned retired_records();
@@ -298,6 +338,7 @@ package hlsc_tb_core_pkg;
         return;
       end
       iss.st.x[index][bit_index] = ~iss.st.x[index][bit_index];
+      if (reads.size() != 0) flipped_in_run = 1'b1;
       flips.push_back('{after: retired, index: 5'(index), bit_index: 5'(bit_index)});
     endfunction
 
@@ -401,14 +442,11 @@ package hlsc_tb_core_pkg;
       halted       = 1'b0;
       loaded       = 1'b0;
       halt_lag     = 0;
-      load_open    = 1'b0;
-      ar_pending   = 1'b0;
-      r_pending    = 1'b0;
-      load_done    = 1'b0;
-      load_word    = '0;
-      load_error   = 1'b0;
-      load_access  = '0;
-      load_id      = '0;
+      reads.delete();
+      last_read    = '0;
+      last_read_id = '0;
+      reads_peak   = 0;
+      flipped_in_run = 1'b0;
       store_queue.delete();
       store_cycles.delete();
       write_open   = 1'b0;
@@ -449,8 +487,8 @@ package hlsc_tb_core_pkg;
       if (pins.rvalid && out.rready) take_read_response(pins);
 
       if (out.arvalid && pins.arready) begin
-        ar_pending = 1'b0;
-        r_pending  = 1'b1;
+        reads[$].sent = 1'b1;
+        if (open_reads() > reads_peak) reads_peak = open_reads();
       end
 
       if (out.awvalid && pins.awready) aw_done = 1'b1;
@@ -465,18 +503,27 @@ package hlsc_tb_core_pkg;
       end
     endfunction
 
+    // Answers come in request order
     local function void take_read_response(hlsc_tb_core_in_t pins);
-      if (!r_pending) begin
+      int index;
+      index = -1;
+      foreach (reads[i]) begin
+        if (reads[i].sent && !reads[i].done) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) begin
         tb_error($sformatf("%s: read response with no read in flight", name));
         return;
       end
-      if (pins.rid != load_id)
-        tb_error($sformatf("%s: read response ID %h, read had %h", name, pins.rid, load_id));
+      if (pins.rid != reads[index].id)
+        tb_error($sformatf("%s: read response ID %h, oldest open read had %h", name, pins.rid,
+                           reads[index].id));
       if (!pins.rlast) tb_error($sformatf("%s: single-beat read answered without RLAST", name));
-      load_word  = load_access.addr[2] ? pins.rdata[63:32] : pins.rdata[31:0];
-      load_error = pins.rresp[1];
-      r_pending  = 1'b0;
-      load_done  = 1'b1;
+      reads[index].word  = reads[index].access.addr[2] ? pins.rdata[63:32] : pins.rdata[31:0];
+      reads[index].error = pins.rresp[1];
+      reads[index].done  = 1'b1;
     endfunction
 
     local function void take_write_response(hlsc_tb_core_in_t pins);
@@ -506,6 +553,7 @@ package hlsc_tb_core_pkg;
       load_state(pins);
       follow_halt(pins);
       retire_cycle(pins);
+      read_ahead(pins);
       drive_read();
       drive_write();
       out.rready = rng.chance(knobs.rready_pct);
@@ -518,7 +566,8 @@ package hlsc_tb_core_pkg;
     endfunction
 
     local function bit drained();
-      return store_queue.size() == 0 && !ar_pending && !r_pending && b_wait.size() == 0;
+      foreach (reads[i]) if (!reads[i].done) return 0;
+      return store_queue.size() == 0 && b_wait.size() == 0;
     endfunction
 
     // HALT AND STATE LOAD
@@ -554,8 +603,8 @@ package hlsc_tb_core_pkg;
       end else if (halt_seen) begin
         if (halted && loaded) begin
           retire_cycles.delete();
-          load_open    = 1'b0;
-          load_done    = 1'b0;
+          reads.delete();
+          flipped_in_run = 1'b0;
           last_retired = iss.st.next_seq - 1'b1;
         end
         halt_seen = 1'b0;
@@ -607,7 +656,7 @@ package hlsc_tb_core_pkg;
     // The outputs still show the previous cycle's requests, minus what the last
     // rising edge accepted.
     local function bit read_held(hlsc_tb_core_in_t pins);
-      return ar_pending && !pins.arready;
+      return reads.size() != 0 && !reads[$].sent && !pins.arready;
     endfunction
 
     local function bit write_held(hlsc_tb_core_in_t pins);
@@ -636,13 +685,24 @@ package hlsc_tb_core_pkg;
       end
 
       // A load whose read is out owns this boundary
-      if (load_open) begin
-        if (!load_done) return read_held(pins) ? RET_PORT : RET_WAIT;
+      if (reads.size() != 0) begin
+        hlsc_tb_read_t head;
+        head = reads[0];
+        if (!head.done) return read_held(pins) ? RET_PORT : RET_WAIT;
         if (!fence_open) return RET_FENCE;
         if (!paced()) return RET_WAIT;
-        load_open = 1'b0;
-        load_done = 1'b0;
-        emit(slot, iss.execute(load_word, load_error));
+        access = iss.next_access();
+        if (access.kind != ACC_LOAD || head.seq != iss.st.next_seq ||
+            (access.addr != head.access.addr && !flipped_in_run))
+          tb_error($sformatf("%s: record %h retires a load at %h, its read went to %h as %h",
+                             name, iss.st.next_seq, access.addr, head.access.addr, head.seq));
+        void'(reads.pop_front());
+        if (reads.size() == 0) flipped_in_run = 1'b0;
+        rec = iss.execute(head.word, head.error);
+        if (rec.trap && reads.size() != 0)
+          tb_error($sformatf("%s: load %h took an error with %0d younger reads open", name,
+                             rec.seq, reads.size()));
+        emit(slot, rec);
         return RET_DONE;
       end
 
@@ -657,7 +717,7 @@ package hlsc_tb_core_pkg;
       access = iss.next_access();
       if (access.kind == ACC_LOAD) begin
         if (store_queue.size() != 0) return write_held(pins) ? RET_PORT : RET_WAIT;
-        start_read(access);
+        start_read(access, iss.st.next_seq);
         return RET_WAIT;
       end
       if (access.kind == ACC_STORE && store_queue.size() >= SQ_DEPTH)
@@ -712,18 +772,39 @@ package hlsc_tb_core_pkg;
       return bits[AXI_ID_W-1:0];
     endfunction
 
-    local function void start_read(hlsc_tb_access_t access);
-      load_open   = 1'b1;
-      ar_pending  = 1'b1;
-      load_access = access;
-      load_id     = random_id();
+    local function void start_read(hlsc_tb_access_t access, logic [SEQ_W-1:0] seq);
+      hlsc_tb_read_t read;
+      read        = '0;
+      read.access = access;
+      read.id     = random_id();
+      read.seq    = seq;
+      reads.push_back(read);
+      last_read    = access;
+      last_read_id = read.id;
+    endfunction
+
+    // The next load of a straight run is presented once the previous AR is
+    // accepted, when its number passes the fence of this cycle. Interrupts wait
+    // until the run has retired, as the contract asks of an accepted read.
+    local function void read_ahead(hlsc_tb_core_in_t pins);
+      hlsc_tb_access_t  access;
+      logic [SEQ_W-1:0] seq;
+      int unsigned      limit;
+      limit = knobs.reads_max < READS_LIMIT ? knobs.reads_max : READS_LIMIT;
+      if (reads.size() == 0 || reads.size() >= limit || !reads[$].sent) return;
+      if (halting || pins.halt_req || sleeping) return;
+      access = iss.load_ahead(reads.size());
+      if (access.kind != ACC_LOAD) return;
+      seq = iss.st.next_seq + SEQ_W'(reads.size());
+      if (pins.fence_en && !seq_at_or_before(seq, pins.fence_seq)) return;
+      start_read(access, seq);
     endfunction
 
     local function void drive_read();
-      out.arvalid = ar_pending;
-      out.arid    = load_id;
-      out.araddr  = load_access.addr;
-      out.arsize  = {1'b0, load_access.size};
+      out.arvalid = reads.size() != 0 && !reads[$].sent;
+      out.arid    = last_read_id;
+      out.araddr  = last_read.addr;
+      out.arsize  = {1'b0, last_read.size};
     endfunction
 
     local function void drive_write();

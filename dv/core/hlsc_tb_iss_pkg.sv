@@ -398,6 +398,29 @@ package hlsc_tb_iss_pkg;
       return access;
     endfunction
 
+    // READ AHEAD
+    // Read of the load `ahead` instructions past pc. It is found only when pc
+    // starts a straight run of aligned loads and no load of the run before it
+    // writes its base register, so its address is already known.
+    function hlsc_tb_access_t load_ahead(int unsigned ahead);
+      hlsc_tb_access_t access;
+      logic [31:0]     insn;
+      logic [31:0]     written;
+      access  = '0;
+      written = '0;
+      for (int unsigned step = 0; step <= ahead; step++) begin
+        if (!image_fetch(st.pc + 32'(4 * step), insn)) return '0;
+        if (insn[6:0] != OPC_LOAD || !(insn[14:12] inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5}))
+          return '0;
+        if (written[insn[19:15]]) return '0;
+        if (insn[11:7] != 5'd0) written[insn[11:7]] = 1'b1;
+      end
+      access.addr = st.x[insn[19:15]] + imm_i(insn);
+      access.size = insn[13:12];
+      if (!misaligned(access.addr, access.size)) access.kind = ACC_LOAD;
+      return access;
+    endfunction
+
     // TRAP ENTRY
     function hlsc_tb_commit_t trap(logic [31:0] epc, logic [31:0] cause, logic [31:0] tval);
       hlsc_tb_commit_t rec;
