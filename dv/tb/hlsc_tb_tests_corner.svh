@@ -496,8 +496,10 @@
                !trail_core.load_in_flight()) && tb_cycle < start_cycle + 5000)
         cycles(1);
 
-    // The write of that store goes out, the W of the next one is held
+    // The write of that store goes out in the cycle after it retires, the W
+    // of the next one is held
     if ($test$plusargs("HOLD_W")) begin
+      cycles(1);
       trail_core.knobs.hold_w = 1'b1;
       cycles(1);
       while ((hlsc_tb_top.trail_bus.cmt_valid & hlsc_tb_top.trail_bus.cmt_st_we) == '0 &&
