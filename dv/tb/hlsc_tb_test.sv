@@ -289,6 +289,7 @@ module hlsc_tb_test
 `include "hlsc_tb_tests_corner2.svh"
 `include "hlsc_tb_tests_modes.svh"
 `include "hlsc_tb_tests_reach.svh"
+`include "hlsc_tb_tests_cores.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -1221,6 +1221,7 @@
         run_reach_test(name, found);
         if (!found) run_corner_test(name, found);
         if (!found) run_corner2_test(name, found);
+        if (!found) run_cores_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
