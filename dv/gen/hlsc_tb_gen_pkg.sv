@@ -112,6 +112,7 @@ package hlsc_tb_gen_pkg;
     GEN_WFI,
     GEN_MISALIGNED,
     GEN_ILLEGAL,
+    GEN_LOAD_RUN,  // straight run of RAM loads, which a core can read ahead
     GEN_KINDS
   } gen_kind_e;
 
@@ -156,6 +157,7 @@ package hlsc_tb_gen_pkg;
       weight[GEN_WFI]        = 1;
       weight[GEN_MISALIGNED] = 1;
       weight[GEN_ILLEGAL]    = 1;
+      weight[GEN_LOAD_RUN]   = 0;
     endfunction
 
     function logic [31:0] idle_pc();
@@ -231,6 +233,7 @@ package hlsc_tb_gen_pkg;
         GEN_WFI:        wait_for_interrupt();
         GEN_MISALIGNED: if (rng.chance(50)) ram_load(1'b1); else ram_store(1'b1);
         GEN_ILLEGAL:    illegal();
+        GEN_LOAD_RUN:   load_run();
         default:        alu();
       endcase
     endfunction
@@ -304,6 +307,22 @@ package hlsc_tb_gen_pkg;
         offset = (offset & ~3) + 1;
       end
       prog.load_op(3'(funct3), random_reg(), S0, offset);
+    endfunction
+
+    // Two to eight aligned loads off s0 into distinct registers
+    local function void load_run();
+      int unsigned first;
+      int unsigned count;
+      first = rng.below($size(RANDOM_REGS));
+      count = rng.range(2, 8);
+      for (int unsigned index = 0; index < count; index++) begin
+        int unsigned funct3;
+        int          offset;
+        funct3 = rng.pick('{1, 1, 3, 0, 1, 1});
+        offset = int'(rng.below(4096)) - 2048;
+        offset = offset & ~((1 << funct3[1:0]) - 1);
+        prog.load_op(3'(funct3), RANDOM_REGS[(first + index) % $size(RANDOM_REGS)], S0, offset);
+      end
     endfunction
 
     local function void ram_store(bit misaligned);

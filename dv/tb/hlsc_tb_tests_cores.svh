@@ -391,6 +391,33 @@
     finish(500);
   endtask
 
+  // RANDOM PROGRAMS WITH READS AHEAD
+  // Random programs with runs of loads, both cores reading ahead, with
+  // interrupts in lockstep and with rollbacks. Loads from the error window are
+  // left out, because a core must not read ahead past a load that can fault.
+  function automatic void load_run_generator(int unsigned length);
+    gen = new(seed);
+    gen.length   = length;
+    gen.mie_mask = 32'h0001_0888;
+    gen.weight[GEN_LOAD_RUN] = 6;
+    gen.weight[GEN_LOAD_ERR] = 0;
+    gen.weight[GEN_LOAD_DEV] = 4;
+    gen.random_program();
+    lead_core.knobs.reads_max  = RUN_LOADS;
+    trail_core.knobs.reads_max = RUN_LOADS;
+  endfunction
+
+  task automatic test_random_open_reads_irq();
+    load_run_generator(3000);
+    irq_run(gen.prog, 64, 1, 0, 1'b0, 3000);
+  endtask
+
+  task automatic test_random_open_reads_rollback();
+    load_run_generator(3000);
+    load_program(gen.prog);
+    rollback_run(4, 600, 1'b1, 1500, 1'b1);
+  endtask
+
   // DISPATCH
   task automatic run_cores_test(string name, output bit known);
     known = 1'b1;
@@ -402,6 +429,8 @@
       "test_rollback_reads_full_buffer": fork test_rollback_reads_full_buffer(); join
       "test_split_safe_state_reads":     fork test_split_safe_state_reads(); join
       "test_split_resync_trail_fence":   fork test_split_resync_trail_fence(); join
+      "test_random_open_reads_irq":      fork test_random_open_reads_irq(); join
+      "test_random_open_reads_rollback": fork test_random_open_reads_rollback(); join
       default:                           known = 1'b0;
     endcase
   endtask
