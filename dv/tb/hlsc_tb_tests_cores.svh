@@ -97,11 +97,13 @@
   // At L = 8 a trailing read that waits more than about two cycles misses its
   // cut-off, so RREADY drops for one cycle at a time, and the lead retires one
   // record a cycle, because the trailing core sends one read a cycle behind
-  // it. At L = 256 RREADY stays low for 60 cycles. With a fault, once the clean run is checked, a flip of the
-  // trailing core's load base gives a load-address fault with several trailing
-  // reads open, which is rolled back. The flip falls while RREADY is low, two
-  // or more trailing reads wait for their answers and the run's later loads
-  // are still to be sent.
+  // it. At L = 256 RREADY stays low for 60 cycles.
+  //
+  // With a fault, once the clean run is checked, a flip of the trailing core's
+  // load base gives a load-address fault with several trailing reads open,
+  // which is rolled back. The flip falls while RREADY is low, two or more
+  // trailing reads wait for their answers and the run's later loads are still
+  // to be sent.
   task automatic test_open_reads(int unsigned latency, bit with_fault);
     int unsigned     rounds;
     logic [SEQ_W-1:0] flip_seq;
@@ -126,7 +128,7 @@
     join_none
     wait_records(model_count(N_LEAD_RECORDS) + 1500, 100000);
     expect_that(model_count(N_FAULTS) == 0 && model_count(N_ROLLBACKS) == 0,
-                $sformatf("%0d faults before the injected one", model_count(N_FAULTS)));
+                $sformatf("%0d faults on correct firmware", model_count(N_FAULTS)));
 
     // Load-address fault with the trailing core's reads open
     if (with_fault) begin
@@ -180,9 +182,13 @@
   // reads take 300 cycles, so the fault finds the lead's reads open. Once the
   // run is out the interconnect answers no write until the rollback, so the
   // buffer stays at the fence's limit. Every read open at the halt must be
-  // answered before the cores raise halted, which the core monitors check. The trailing core lags the lead by
-  // 120 cycles, so the store before the run is not yet compared when its
-  // trailing record is corrupted.
+  // answered before the cores raise halted, which the core monitors check.
+  // The trailing core lags the lead by 120 cycles, so the store before the
+  // run is not yet compared when its trailing record is corrupted.
+  //
+  // The room rule itself is never true with a lead read open. Every older
+  // store is written before the read, and no younger store retires before
+  // the load, so the free entries can only grow while the read is open.
   function automatic hlsc_tb_asm full_buffer_read_program(int unsigned rounds);
     hlsc_tb_asm image;
     image = new();
