@@ -34,6 +34,18 @@ lint-chk:
 test:
 	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
 
+# SEED SWEEP OF THE TOP-LEVEL TESTS, OUTSIDE CI
+# Reruns the top-level tests on the simulator at SEEDS (for example 1-20 or 3,7,9), or only
+# those named in TESTS (patterns allowed). Two runs at a time unless JOBS is given.
+SEEDS ?= 1-4
+TESTS ?=
+SWEEP_JOBS = $(if $(filter file,$(origin JOBS)),2,$(JOBS))
+
+.PHONY: sweep
+sweep:
+	python3 dv/sweep.py --build $(abspath $(BUILD))/sweep --jobs $(SWEEP_JOBS) --seeds "$(SEEDS)" \
+	  $(if $(TESTS),--only $(TESTS))
+
 # Longest rollback in the logs of the last test run
 rollbacks:
 	@lines="$$(grep -h "^ROLLBACK CYCLES" $(BUILD)/test/runs/*/run.log)" && \
