@@ -673,3 +673,26 @@ one cycle with a row mux after the macros.
 
 The FIFO words leave 34 of their 256 macro bits unused and the load-queue words 50 of 128.
 No present instance falls under the flop limit.
+
+Seed sweep
+----------
+
+The regression runs each top-level test at one seed. ``make sweep`` reruns the top-level
+tests on the simulator at other seeds and keeps every other plusarg of the test's line in
+``dv/tests.list``. The sweep takes these variables:
+
+- ``SEEDS``, a list or ranges of seeds (``1-20`` or ``3,7,100-110``), 1-4 by default.
+- ``TESTS``, names or patterns of tests (``'test_random_detect_*'``), all top-level tests by
+  default.
+- ``JOBS``, the runs at a time, 2 by default.
+
+A copy of the tree is taken when the sweep starts, so edits and merges made during a sweep
+do not reach it. Each run keeps its log in ``build/sweep/runs/<test>/seed<N>/``. A finished
+run is reused by a later sweep of the same copy with the same command, so an interrupted
+sweep picks up where it stopped. Lines that differ only in name and seed run once.
+
+A run fails when it crashes, exceeds its wall-clock limit of 900 s or ends without the pass
+mark. Failures of tests marked known-failing are counted apart. ``build/sweep/sweep.txt``
+holds one line per run (test, seed, result, first error line and log), the failures grouped
+by their first error line with the numbers masked, and the summary line. The target fails
+when any run of a test not marked known-failing fails.

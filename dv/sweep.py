@@ -19,6 +19,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 SIM = "sim"
 SEED_ARG = "+SEED="
+RUNNING = set()
+STOPPING = []
 ERROR_LINE = re.compile(r"\b(ERROR|FATAL|Error|Fatal)\b|assertion|failed", re.IGNORECASE)
 
 
@@ -142,15 +144,19 @@ def run_one(test, seed, build, source, timeout, stamp, fresh):
         out.flush()
         process = subprocess.Popen(cmd, cwd=source, stdout=out, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
+        RUNNING.add(process)
+        if STOPPING:
+            stop_group(process)
         try:
             rc = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             stop_group(process)
             rc = None
             timed_out = True
-        except BaseException:
-            stop_group(process)
-            raise
+        finally:
+            RUNNING.discard(process)
+    if STOPPING:
+        return test, seed, "STOPPED", "", log, False
     text = log.read_text(errors="replace")
     if timed_out:
         verdict, error = "TIMEOUT", f"wall-clock limit of {timeout} s"
@@ -228,6 +234,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, s, build, source, args.timeout, stamp, args.fresh)
                    for t, s in runs]
+        signal.signal(signal.SIGTERM, signal.default_int_handler)
         try:
             for future in concurrent.futures.as_completed(futures):
                 test, seed, verdict, error, log, reused = future.result()
@@ -237,9 +244,14 @@ def main():
                 note = " (stored)" if reused else ""
                 print(f"{verdict:8} {test.name} seed {seed}{note}  {error}  {log}", flush=True)
         except KeyboardInterrupt:
+            # Runs are in sessions of their own, so they are stopped here
+            STOPPING.append(True)
             for future in futures:
                 future.cancel()
-            raise
+            for process in list(RUNNING):
+                stop_group(process)
+            print("stopped, the finished runs are kept")
+            return 130
 
     # REPORT
     rows.sort(key=lambda row: (row[0], row[1]))
