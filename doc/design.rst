@@ -279,7 +279,11 @@ replay (answered from a retained entry during a replay) or drop (accepted during
 answered OKAY with data 0 and never sent).
 
 Reads are presented to the mux in acceptance order. With nothing older waiting, a read is
-presented in the cycle it is accepted and reaches ``m_axi_ar*`` in the next cycle. An
+presented in the cycle it is accepted and reaches ``m_axi_ar*`` in the next cycle. No read
+is presented while ``halt_next`` or ``discard`` is high, that is from the cycle before
+``halt_req`` rises until the halt ends, and a presented read that the mux has not taken is
+withdrawn then. A read that is not on the master by the cycle before the halt is therefore
+answered locally and never sent, and its retained entry is cut at the flush. An
 ordinary read waits until the accepted writes have been captured (``wr_clear``). A
 side-effecting read waits until no write address is queued here and ``se_busy`` is low,
 which means that older side-effecting stores have been answered. Later reads queue behind
@@ -331,7 +335,8 @@ Retained reads. Sixteen flop entries keep each side-effecting lead read until th
 pointer of the load queue passes its entry. An entry holds address, size, length, data,
 response, load-queue index and the live, sent, filled, kept and orphan flags. Responses are
 steered to their entry by index from the lead port's sent list, so a read sent before a
-rollback is filled after it. A flush keeps the entries that were sent and drops the rest.
+rollback is filled after it. An entry is marked sent when the mux takes its read. A flush
+keeps the entries that were sent and drops the rest.
 Reads are presented in order, so the kept entries are the oldest and the cut is the head
 plus their number. During the replay the next kept entry is offered to the lead port. A
 matching read is answered from it, waiting for the fill if needed, and the entry takes the
@@ -357,9 +362,12 @@ Interconnect port
 side is the bundle ``hlsc_mem_if``, whose IDs carry the source bit, so the unit elaborated on
 its own has the same ports as in the top. The skid
 buffer has two registers, and both its outputs and its ready come from flops, so the master
-outputs are registered and no path runs from an interconnect ready into the units. Lead
-reads and released writes carry ID 0 and fixed attributes. In split mode the trailing
-core's transfers compete with the lead's under alternating priority and carry ID bit 4.
+outputs are registered. The mux takes a lead read only when the AR output register is free
+or empties in that cycle, so the read is on the master in the next cycle and never waits in
+the skid register while a halt starts. This makes ``m_axi_arready`` the one interconnect
+ready with a path into a unit, the lead port. Lead reads and released writes carry ID 0 and
+fixed attributes. In split mode the trailing core's transfers compete with the lead's under
+alternating priority and carry ID bit 4.
 
 A four-entry order queue holds each granted write address together with the lead's single
 data beat, so W beats follow AW order without a separate request from the store buffer. A
@@ -387,7 +395,9 @@ lockstep the lines and NMI are masked towards the lead while the log holds six o
 entries, during a halt and during a replay. A lead that sleeps after a WFI and has seen a
 line or the NMI keeps them, and with the log nearly full the synchronizer raises
 ``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer holds the lead at its
-last record until verification frees entries.
+last record until verification frees entries. The same request is raised for one cycle
+after every lead record that logs an event (``event_hold``, from the records on the lead
+commit port), so event records are at least two cycles apart.
 
 Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
 (leaves at verification), tptr (next for the trailing core), mptr (next to match in a
@@ -405,8 +415,9 @@ retired S, the line or NMI is driven (for a marked wake event the lines and the 
 the fence opens to exactly S + 1 in the same cycle, which the core may use because it decides from the inputs of that cycle. When
 record S + 1 reaches the core's ``trace_in`` the line drops and the fence follows the lead
 again, or opens for the next event at once when the core already stands at it. The
-trailing core only gets events that the lead has passed, and it can lag by L - 2 cycles at
-every event without missing its cut-off.
+trailing core only gets events that the lead has passed. It needs two cycles for each
+event, and the lead's event records are at least two cycles apart, so it can lag by L - 2
+cycles at every event without missing its cut-off.
 
 Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
 a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence
@@ -470,8 +481,13 @@ and h, the first cycle in which both ``halted`` inputs are high:
 
 The lead fence closes at ``peek_last_seq`` of the closing cycle for a halt, a resync drain,
 ``shim_full`` or ``sb_full``, and keeps the number it closed at for the whole halt. During a replay it follows the event hold of the interrupt
-synchronizer, and outside a replay the same request holds a sleeping lead that keeps its
-lines while the event log is nearly full. It is registered once, so a fence computed from the commit port of cycle c
+synchronizer. Outside a replay the same request holds a sleeping lead that keeps its lines
+while the event log is nearly full, and holds the lead for one cycle after each record that
+logs an event. The load replicator reports a side-effecting read that misses its retained
+entry one cycle after the read, and the event hold ends only when ``replay_end`` reaches the
+synchronizer a cycle later still. In the cycle of that report the sequencer therefore opens
+a fence that the event alone closed behind its register and ignores the event hold, so the
+fence is open in the cycle after the read. This puts one gate after the fence register. It is registered once, so a fence computed from the commit port of cycle c
 binds the lead in c + 1. It is closed in reset and open from the first cycle after it.
 
 A resync passes through QUIET and DRAIN. QUIET waits until the count of accepted lead reads

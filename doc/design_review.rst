@@ -348,15 +348,14 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        lagging by L - 2 falls one cycle further behind at every event and misses its
        cut-off at the second one at L = 8.
      - high, false fault
-     - Open. The proposed fix closes the lead fence at ``lead_last`` for the cycle after a
-       lead record that creates an event, so event records are at least two cycles apart
-       and the lag stays constant, at one stall cycle per interrupt or wake. It needs the
-       rule in the fences and the cut-off paragraph of the specification and in the
-       reference model. With that fix in place the WFI-loop tests passed, but the shifted
-       lead timing made two NMI tests miss their corner and exposed a lead read that reaches
-       the interconnect after a rollback halt has answered it, so the fix was taken back.
-     - ``unit_irq_sync_wfi_pairs_l8``, ``test_wfi_loop_l8`` (known failing)
-     - fails
+     - The lead fence closes at ``lead_last`` for the cycle after a lead record that logs an
+       event, so event records are at least two cycles apart and the lag stays constant, at
+       one stall cycle per interrupt or wake. The specification gives it as the fourth limit
+       of the lead fence and in the cut-off paragraph, the reference model requires it, and
+       assertion ``a_event_hold`` checks it in the unit.
+     - ``unit_irq_sync_wfi_pairs_l8``, ``test_wfi_loop_l8`` (jump, load and line loops, in
+       detect-only and rollback modes)
+     - passes
    * - DR-37
      - The plan applied the hold for a sleeping lead with a nearly full log without a replay
        exception. A replaying lead woken late by a delivered wake event would then be held
@@ -376,4 +375,32 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        passes S + 1, and an assertion checks that nothing is driven outside the open step.
      - ``unit_irq_sync_nmi_mret_detect``, ``unit_irq_sync_nmi_mret_rollback``, assertion
        ``a_trail_quiet_in_hold``
+     - passes
+   * - DR-39
+     - A side-effecting read misses its retained entry in a replay while an event still waits
+       for the lead. The load replicator reports the miss from a register, and the event hold
+       lasts until the end of the replay reaches the interrupt synchronizer, so the lead
+       fence stayed closed two cycles longer than after any other early end.
+     - low, lost cycles
+     - In the cycle of the registered miss the sequencer opens a lead fence that the event
+       alone closed, behind its register, and ignores the event hold, so the fence is open in
+       the cycle after the read. The specification states that the read is matched in the
+       first cycle it is presented and that the fence is open from the next cycle.
+     - ``unit_irq_replay_read_miss``, assertions ``a_fence_open_at_miss`` and
+       ``a_fence_open_after_miss``
+   * - DR-40
+     - A lead read accepted in the cycle before a rollback halt was taken by the mux in that
+       cycle, answered locally in the halt and still sent on the master two cycles into it.
+       A read waiting in the mux's skid register, or presented to the mux and not yet taken,
+       could also go out at any time after the halt. The retained log marked a side-effecting
+       read sent when it was presented, so the device still saw it once, but the reads that
+       reached the interconnect after a halt could not be told from the ports.
+     - high, late device read
+     - No lead read is sent from the cycle ``halt_req`` rises. The lead port presents nothing
+       from the cycle before the halt and withdraws a read the mux has not taken, the mux
+       takes a lead read only when its AR output register frees in that cycle, and a
+       retained entry is marked sent when the mux takes its read. The specification defines
+       a send and states the rule under Lead reads.
+     - ``unit_lead_path_s1``, ``unit_lead_path_s2``, ``test_replay_wfi_s3``, assertions
+       ``a_rd_halt``, ``a_se_sent_taken`` and ``a_ar_lead_next``
      - passes
