@@ -25,6 +25,7 @@ bind hlsc_recovery hlsc_recovery_chk u_recovery_chk (
     .lead_peek_valid(lead_rec.peek_valid),
     .port_reads     (ctl.port_reads),
     .loads_q        (loads_q),
+    .loads_now      (loads_now),
     .replay_far     (replay_far),
     .replay_stuck   (replay_stuck),
     .resync_ack     (ctl.resync_ack),

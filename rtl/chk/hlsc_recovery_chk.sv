@@ -27,6 +27,7 @@ module hlsc_recovery_chk
     input logic        [      1:0]               lead_peek_valid,
     input logic        [      7:0]               port_reads,
     input logic        [      7:0]               loads_q,
+    input logic        [      1:0]               loads_now,
     input logic                                  replay_far,
     input logic                                  replay_stuck,
     input logic                                  resync_ack,
@@ -59,7 +60,9 @@ module hlsc_recovery_chk
   logic             miss_open;  // a read miss ends the replay
 
   assign both_halted = lead_halted && trail_halted;
-  assign reads_ahead = port_reads - loads_q;
+  // A load record is counted a cycle after it retires, while its core may present its next
+  // read in the cycle it retires, so the records in trace_in count as retired here
+  assign reads_ahead = port_reads - loads_q - 8'(loads_now);
   assign replay_early = rp_miss_read || rp_miss_evt || replay_far || replay_stuck;
   assign miss_open = replay && !replay_end && rp_miss_read;
 
