@@ -427,7 +427,9 @@ lowers the bound to the number before it, so the fence never passes an event tha
 reached the log yet. The log entries at the match pointer are prefetched into a three-entry
 window, so the trailing side reads flops only. In the cycle before the halt requests rise
 (``halt_next`` from the recovery sequencer) the fence closes at ``trail_last`` and keeps that
-number until the requests fall, across the reload of the trace counters.
+number until the requests fall, across the reload of the trace counters. In split mode it
+also closes at ``trail_last`` from the cycle after ``drain`` rises, so the trailing core stops
+at the start of a resync and its forwarded reads finish while the lead's do.
 
 Replay. After a rollback mptr, rptr and tptr restart at head, and the lead records are
 matched against the kept events. A departure ends the replay early and is reported to the

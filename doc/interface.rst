@@ -671,6 +671,9 @@ cycle c + 1.
    * - trailing, halt
      - 1
      - ``trail_last`` at the closing
+   * - trailing, split mode, resync
+     - 1
+     - ``trail_last``, from the cycle after ``s_lead_arready`` is held low
    * - trailing, split mode
      - 0
      - don't care
@@ -1286,9 +1289,14 @@ A resync loads one state into both cores without a fault and drops nothing. It a
 pending mode change into or out of split mode and a new latency. It starts when CTRL.RESYNC
 is set and no rollback or replay is running:
 
-1. ``s_lead_arready`` is held low. Reads already accepted complete normally.
+1. ``s_lead_arready`` is held low from the second cycle after the access phase of the CTRL
+   write, or, for a request that waited for a rollback and its replay, from the cycle after
+   STATUS.REPLAY falls. Reads already accepted complete normally. In split mode the
+   trailing fence closes at ``trail_last`` from the next cycle. The trailing core then stops
+   early, and its forwarded reads can complete before the halt, which allows a core 64
+   cycles to stop.
 2. Once the lead has retired the load-class record of every accepted read, the lead fence
-   closes at ``lead_last``. In split mode the trailing fence closes at ``trail_last``.
+   closes at ``lead_last``.
 3. The subsystem waits until every retired lead store has been written and the store buffer
    is empty. In lockstep it also waits until the trailing core has retired up to
    ``lead_last`` and every record is verified.
