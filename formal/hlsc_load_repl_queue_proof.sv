@@ -239,6 +239,25 @@ module hlsc_load_repl_queue_proof
     end
   end
 
+  // LOCAL ANSWERS IN A HALT
+  // While discard is high every beat is OKAY with data 0, except a beat shown before and not
+  // yet taken, which keeps its value.
+  logic held_q;
+  logic held_zero_q;
+  logic zero_now;
+
+  assign zero_now = discard ? !held_q || held_zero_q : held_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q      <= 1'b0;
+      held_zero_q <= 1'b0;
+    end else begin
+      held_q      <= r_valid && !r_ready;
+      held_zero_q <= r_valid && !r_ready && zero_now;
+    end
+  end
+
   // INVARIANTS
   // These tie the reference to the queues and the RAM so that the properties close by
   // induction.
@@ -321,6 +340,7 @@ module hlsc_load_repl_queue_proof
       i_read :
       assert (!read_q || (read_ahead_q < open_q && read_ok && ((read_ahead_q == '0 && out_count != '0) || read_beat_q == '0)));
       i_exclusive : assert (!(entry_q && answer_q));
+      i_held : assert (held_q == dut.held_q && held_zero_q == dut.held_zero_q);
     end
   end
 
@@ -334,8 +354,9 @@ module hlsc_load_repl_queue_proof
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
       p_entry_data :
-      assert (!answer_now || (r_resp == resp_q &&
+      assert (!answer_now || zero_now || (r_resp == resp_q &&
               r_data == (lane_q ? {data_q, 32'h0} : {32'h0, data_q})));
+      p_halt_zero : assert (!(r_valid && zero_now) || (r_resp == 2'b00 && r_data == '0));
       p_entry_burst : assert (!answer_now || r_last == (beat_q == len_q));
       p_read_order :
       assert (!read_now || (r_id == read_id_q && r_last == (read_beat_q == read_len_q)));
@@ -370,6 +391,8 @@ module hlsc_load_repl_queue_proof
       c_flush_full : cover (flush && !lq.room && taken_q != '0);
       c_entry_after_flush : cover (entry_taken && full_seen_q && flushed_q);
       c_discarded_read : cover (read_now && burst_done && read_len_q != '0 && discard);
+      c_entry_kept_in_halt : cover (answer_now && discard && held_q && !zero_now && r_data != '0);
+      c_zero_after_kept : cover (answer_now && discard && zero_now && !held_q && beat_q != '0);
     end
   end
 

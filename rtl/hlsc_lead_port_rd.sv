@@ -444,6 +444,8 @@ module hlsc_lead_port_rd
       r_valid_q <= (r_beats_q != '0);
       r_beats_q <= r_beats_q - 8'(r_beats_q != '0);
       r_last_q  <= (r_beats_q == 8'd1);
+      // Later beats of an error answer shown from the halt on are local answers
+      if (hold_off) r_resp_q <= RESP_OKAY;
     end
   end
 

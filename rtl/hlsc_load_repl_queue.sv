@@ -214,6 +214,9 @@ module hlsc_load_repl_queue
   answer_t out_in;
   answer_t out_head;
   logic out_pop;
+  logic held_q;  // the beat shown in the last cycle was not taken
+  logic held_zero_q;  // ... and it was shown as a local answer
+  logic show_zero;
 
   always_comb begin
     out_in.id   = t1_q.id;
@@ -228,23 +231,43 @@ module hlsc_load_repl_queue
     end
   end
 
-  assign out_head = out_mem[out_rd_q];
-  assign r_valid = rst_n && (out_cnt_q != '0);
-  assign r_id = r_valid ? out_head.id : '0;
-  assign r_data = !r_valid ? '0 : out_head.lane ? {out_head.word, 32'h0} : {32'h0, out_head.word};
-  assign r_resp = r_valid ? out_head.resp : '0;
-  assign r_last = r_valid && (beat_q == out_head.len);
-  assign out_pop = r_valid && r_ready && r_last;
+  assign out_head  = out_mem[out_rd_q];
+  assign r_valid   = rst_n && (out_cnt_q != '0);
+
+  // While the cores halt every beat is shown as OKAY with data 0, also for an answer formed
+  // before the halt. A beat already shown and not taken keeps its value, because a valid beat
+  // must not change.
+  assign show_zero = discard ? !held_q || held_zero_q : held_zero_q;
+
+  always_comb begin
+    r_id   = '0;
+    r_data = '0;
+    r_resp = RESP_OKAY;
+    if (r_valid) begin
+      r_id = out_head.id;
+      if (!show_zero) begin
+        r_data = out_head.lane ? {out_head.word, 32'h0} : {32'h0, out_head.word};
+        r_resp = out_head.resp;
+      end
+    end
+  end
+
+  assign r_last   = r_valid && (beat_q == out_head.len);
+  assign out_pop  = r_valid && r_ready && r_last;
   assign answered = out_pop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_wr_q  <= '0;
-      out_rd_q  <= '0;
-      out_cnt_q <= '0;
-      beat_q    <= '0;
-      open_q    <= '0;
+      out_wr_q    <= '0;
+      out_rd_q    <= '0;
+      out_cnt_q   <= '0;
+      beat_q      <= '0;
+      open_q      <= '0;
+      held_q      <= 1'b0;
+      held_zero_q <= 1'b0;
     end else begin
+      held_q      <= r_valid && !r_ready;
+      held_zero_q <= r_valid && !r_ready && show_zero;
       if (t1_valid_q) out_wr_q <= out_wr_q + 1'b1;
       if (out_pop) out_rd_q <= out_rd_q + 1'b1;
       out_cnt_q <= out_cnt_q + (OUT_W + 1)'(t1_valid_q) - (OUT_W + 1)'(out_pop);

@@ -2,6 +2,7 @@
 bind hlsc_load_repl_queue hlsc_load_repl_queue_proof_chk u_load_repl_queue_proof_chk (
     .clk        (clk),
     .rst_n      (rst_n),
+    .discard    (discard),
     .flush      (flush),
     .fill       (lq.fill),
     .fill_entry (lq.fill_entry),

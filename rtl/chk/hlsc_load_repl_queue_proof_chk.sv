@@ -4,6 +4,7 @@ module hlsc_load_repl_queue_proof_chk
 (
     input logic                            clk,
     input logic                            rst_n,
+    input logic                            discard,
     input logic                            flush,
     input logic                            fill,
     input hlsc_lq_entry_t                  fill_entry,
@@ -116,9 +117,32 @@ module hlsc_load_repl_queue_proof_chk
       r_valid |-> done_q < served_q && r_id == burst.id && r_last == (beat_q == burst.len) &&
       (burst.lane ? r_data[31:0] == '0 : r_data[AXI_DATA_W-1:32] == '0));
 
+  // LOCAL ANSWERS IN A HALT
+  // While discard is high every beat is OKAY with data 0, except a beat shown before and not
+  // yet taken, which keeps its value.
+  logic held_q;
+  logic held_zero_q;
+  logic zero_now;
+
+  assign zero_now = discard ? !held_q || held_zero_q : held_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q      <= 1'b0;
+      held_zero_q <= 1'b0;
+    end else begin
+      held_q      <= r_valid && !r_ready;
+      held_zero_q <= r_valid && !r_ready && zero_now;
+    end
+  end
+
   a_entry_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid && burst.from_entry |-> r_resp == burst.resp &&
+      r_valid && burst.from_entry && !zero_now |-> r_resp == burst.resp &&
       r_data == (burst.lane ? {burst.data, 32'h0} : {32'h0, burst.data}));
+
+  a_halt_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid && zero_now |-> r_resp == 2'b00 && r_data == '0);
 
 endmodule
