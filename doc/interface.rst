@@ -710,7 +710,8 @@ stops retiring, writes out its post-commit stores, waits for every response, and
 
 - In a rollback and in the safe state, every read of either core that is open or
   presented is answered locally with OKAY and data 0, in order, one beat a cycle, starting
-  no later than h + 2. Every write is accepted, answered OKAY and dropped. A dropped lead
+  no later than h + 2. A beat that is valid in cycle h - 1 and not taken keeps its value
+  until it is taken, and every later beat is a local answer. Every write is accepted, answered OKAY and dropped. A dropped lead
   write always belongs to an unverified store, because verification waits for the write.
   Trailing reads are not checked. Trailing transfers that split mode forwarded to the
   interconnect are the exception (see Split mode under Data ports).
