@@ -328,7 +328,8 @@ core's RREADY. In the serve cycle the RAM is read at trail. In the next cycle ad
 size and length are compared with the RAM word, a mismatch raises the load-address fault
 directly from it, and the answer is queued. It leaves as ARLEN + 1 beats with the entry's
 data and response. Reads that wait during a rollback halt are answered OKAY with data 0 and
-are not checked. The RAM cannot read the word being filled, because a read needs trail to
+are not checked. Answers already queued are shown the same way from the halt on, except a
+beat that was shown and not taken, which keeps its value until it is taken. The RAM cannot read the word being filled, because a read needs trail to
 differ from fill.
 
 Retained reads. Sixteen flop entries keep each side-effecting lead read until the verified
