@@ -416,7 +416,8 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        taken again only after the response returns, which is then discarded, and entries are
        reused in order. The specification now states this under Replay, and the lead-port
        checker tracks every entry from the take of its read to its response.
-     - ``unit_lead_path_s1``, ``unit_lead_path_s2``, assertion ``a_se_alloc_owed``
+     - ``test_replay_owed_read``, ``unit_lead_path_s1``, ``unit_lead_path_s2``, assertion
+       ``a_se_alloc_owed``
      - passes
    * - DR-42
      - Once a send means the first cycle on the master, a read accepted while the previous
@@ -427,8 +428,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - The bound is the later of the cycle after acceptance and the cycle after the previous
        lead read's AR handshake. In split mode a trailing read can go first. Every read not
        sent by the cycle before the halt is withheld, whatever it waited for.
-     - reference model check and a top-level test with a slow ARREADY (requested)
-     - open
+     - ``test_read_path_timing`` (ARREADY low most of the time, sends and answers checked
+       to the cycle), ``test_read_at_halt_l8``, ``test_read_at_halt_l256``
+     - passes
    * - DR-43
      - At a second rollback, the retained cut "at the first entry whose read was never sent"
        could be read against the replayed read, which a match answers from the entry and
