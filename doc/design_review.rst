@@ -402,8 +402,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        takes a lead read only when its AR output register frees in that cycle, and a
        retained entry is marked sent when the mux takes its read. The specification defines
        a send and states the rule under Lead reads.
-     - ``unit_lead_path_s1``, ``unit_lead_path_s2``, ``test_replay_wfi_s3``, assertions
-       ``a_rd_halt``, ``a_se_sent_taken`` and ``a_ar_lead_next``
+     - ``test_read_at_halt_l8``, ``test_read_at_halt_l256``, ``test_replay_wfi_s3``,
+       ``unit_lead_path_s1``, ``unit_lead_path_s2``, assertions ``a_rd_halt``,
+       ``a_se_sent_taken`` and ``a_ar_lead_next``
      - passes
    * - DR-41
      - A side-effecting read to a slow device is kept unfilled by a rollback, and the replay
