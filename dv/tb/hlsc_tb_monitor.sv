@@ -131,9 +131,13 @@ module hlsc_tb_monitor
       board.fifo_seen = 1'b1;
       board.fifo_max  = value;
     end else if (value == board.fifo_max + 1) begin
-      board.fifo_max = value;
+      board.fifo_max      = value;
+      board.fifo_safe_gap = 1'b0;
     end else if (value <= board.fifo_max && value >= FIFO_FIRST) begin
       board.fifo_repeats++;
+    end else if (board.fifo_safe_gap) begin
+      board.fifo_max      = value;
+      board.fifo_safe_gap = 1'b0;
     end else begin
       tb_error($sformatf("lead read FIFO value %h after %h, a device read was lost", value,
                          board.fifo_max));
@@ -313,6 +317,8 @@ module hlsc_tb_monitor
                    int'(trail.halted), int'(trail.sl_valid), int'(trail.sl_idx[0]),
                    trail.sl_data[0], int'(trail.sl_idx[1]), trail.sl_data[1], int'(trail.irq),
                    int'(trail.nmi));
+      // A device read the interconnect answers as the safe state starts reaches no core
+      if (safe_state === 1'b1) board.fifo_safe_gap = 1'b1;
       hlsc_ref_top(int'(safe_state === 1'b1), int'(fault_irq === 1'b1), int'(irq_in),
                    int'(nmi_in));
       if (apb.psel && apb.penable && apb.pready)

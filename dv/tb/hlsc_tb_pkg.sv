@@ -180,6 +180,7 @@ package hlsc_tb_pkg;
     bit          fifo_seen;
     int unsigned fifo_repeats;
     int unsigned fifo_gaps;
+    bit          fifo_safe_gap;  // a safe state may have swallowed one answered read
     // Interrupts taken by both cores at one number
     int unsigned irq_pairs;
     int unsigned irq_pair_mismatches;
