@@ -717,6 +717,13 @@ module hlsc_tb_core_selftest;
         gen.random_program();
         prog = gen.prog;
       end
+      "read_ahead": begin
+        gen.length = 1500;
+        gen.weight[GEN_LOAD_RUN] = 6;
+        gen.weight[GEN_LOAD_ERR] = 0;
+        gen.random_program();
+        prog = gen.prog;
+      end
       "throughput", "throughput_random", "throughput_bursty": begin
         gen.throughput_program(program_name == "throughput" ? PLACE_EVERY_FOURTH :
                                program_name == "throughput_random" ? PLACE_RANDOM : PLACE_BURSTY,
@@ -756,6 +763,11 @@ module hlsc_tb_core_selftest;
     trail_model.knobs.w_lag_pct    = 30;
     trail_model.knobs.aw_lag_pct   = 20;
 
+    if (program_name == "read_ahead") begin
+      lead_model.knobs.reads_max  = READS_LIMIT;
+      trail_model.knobs.reads_max = READS_LIMIT;
+    end
+
     if (calm) begin
       lead_model.knobs.full_rate();
       lead_model.knobs.w_lag_pct  = 0;
@@ -777,7 +789,7 @@ module hlsc_tb_core_selftest;
     midrun_reset = program_name == "random_reset";
     fault_run    = program_name == "faults";
     case (program_name)
-      "random", "random_reset": nmi_rate = 2;
+      "random", "random_reset", "read_ahead": nmi_rate = 2;
       "nmi_handler":  nmi_rate = 40;
       "wfi_sequence": nmi_rate = 5;
       default:        nmi_rate = 0;
@@ -849,7 +861,8 @@ module hlsc_tb_core_selftest;
     $display("selftest: %0d events delivered, %0d halts, %0d lead stall cycles", delivered,
              halts_done, lead_stalls);
 
-    if (compared < (program_name inside {"random", "random_reset", "faults"} ? 2000 : 200))
+    if (compared < (program_name inside {"random", "random_reset", "faults", "read_ahead"} ?
+                    2000 : 200))
       tb_error($sformatf("only %0d records compared", compared));
     if (lead_records.size() != 0)
       tb_error($sformatf("%0d lead records never matched", lead_records.size()));
@@ -882,6 +895,12 @@ module hlsc_tb_core_selftest;
       end
       "nmi_handler":
         if (!lead_kinds.exists("nmi")) tb_error("no NMI taken");
+      "read_ahead": begin
+        $display("selftest: at most %0d lead and %0d trailing reads open",
+                 lead_model.open_reads_peak(), trail_model.open_reads_peak());
+        if (lead_model.open_reads_peak() < 4 || trail_model.open_reads_peak() < 4)
+          tb_error("fewer than four reads open at once");
+      end
       "isa_check":
         if (memory.ram_word(ISA_RESULT) != ISA_PASS)
           tb_error($sformatf("ISA check %0d failed", memory.ram_word(ISA_RESULT)));
