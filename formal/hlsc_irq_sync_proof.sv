@@ -17,7 +17,7 @@ module hlsc_irq_sync_proof
 
   localparam int unsigned DEPTH = 4;  // log entries
   localparam int unsigned NUM_W = 4;  // counts up to the depth and the appends of a cycle
-  localparam int unsigned LOG_MAX = DEPTH - 1;  // one above the level that masks the lines
+  localparam int unsigned LOG_MAX = DEPTH - 2;  // the level that masks the lines
 
   typedef logic [NUM_W-1:0] num_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -282,9 +282,12 @@ module hlsc_irq_sync_proof
   logic tracked_q;
   num_t ahead_q;
   hlsc_evt_t event_q;
+  ptr_t appended;  // entries logged this cycle
   logic delivered;
   logic [IRQ_W-1:0] event_lines;
 
+  // The pointer difference is taken at pointer width, so that it wraps with the pointers
+  assign appended  = dut.tail_next - dut.tail_q;
   assign delivered = dut.trail_advance;
 
   always_ff @(posedge clk) begin
@@ -292,7 +295,7 @@ module hlsc_irq_sync_proof
       pending_q <= '0;
       tracked_q <= 1'b0;
     end else begin
-      pending_q <= pending_q + num_t'(dut.tail_next - dut.tail_q) - num_t'(delivered);
+      pending_q <= pending_q + num_t'(appended) - num_t'(delivered);
       if (!tracked_q) begin
         if (track && dut.append_count != '0 && !dut.overflow) begin
           tracked_q <= 1'b1;

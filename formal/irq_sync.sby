@@ -7,19 +7,25 @@ wrap
 
 [options]
 log: mode bmc
-log: depth 18
+log: depth 24
 deliver: mode bmc
-deliver: depth 9
+deliver: depth 21
 cover: mode cover
 cover: depth 14
 fill: mode cover
 fill: depth 14
 wrap: mode cover
-wrap: depth 18
+wrap: depth 21
 timeout 600
+# The delivery check runs longest
+deliver: timeout 1500
 
 [engines]
-smtbmc yices
+deliver: smtbmc bitwuzla
+log: smtbmc bitwuzla
+cover: smtbmc yices
+fill: smtbmc yices
+wrap: smtbmc yices
 
 [script]
 read_slang hlsc_pkg.sv hlsc_cfg_if.sv hlsc_rcv_if.sv hlsc_rec_if.sv hlsc_verify_if.sv hlsc_fence_if.sv hlsc_ctl_if.sv hlsc_sync.sv hlsc_irq_sync.sv hlsc_irq_sync_proof.sv --top hlsc_irq_sync_proof
@@ -29,8 +35,8 @@ prep -flatten -top hlsc_irq_sync_proof
 memory_map
 setundef -init -zero
 opt -full
-# The log task checks that the log never overflows and never holds more than one entry
-# above the masking level. The delivery task takes the first as given, so that a dropped
+# The log task checks that the log never overflows and never holds more entries than the
+# level that masks the lines. The delivery task takes the first as given, so that a dropped
 # event does not hide how the others are delivered.
 log: chformal -assert -remove t:$check n:p_no_overflow n:p_occupancy %u %d
 deliver: chformal -assert -remove n:p_occupancy
