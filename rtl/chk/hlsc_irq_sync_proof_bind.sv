@@ -18,5 +18,13 @@ bind hlsc_irq_sync hlsc_irq_sync_proof_chk #(
     .trail_nmi       (trail_nmi),
     .trail_fence_seq (trail_fence_seq),
     .head            (head_q),
-    .tail            (tail_q)
+    .tail            (tail_q),
+    .walk_replay     (walk_replay),
+    .lead_pending    (lead_pending),
+    .lead_evt        (lead_evt),
+    .lead_last_seq   (lead_rec.last_seq),
+    .lead_irq        (lead_irq),
+    .lead_nmi        (lead_nmi),
+    .evt_hold        (fence.evt_hold),
+    .evt_seq         (fence.evt_seq)
 );

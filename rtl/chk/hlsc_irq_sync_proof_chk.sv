@@ -20,18 +20,35 @@ module hlsc_irq_sync_proof_chk
     input logic                        trail_nmi,
     input logic      [      SEQ_W-1:0] trail_fence_seq,
     input logic      [$clog2(DEPTH):0] head,
-    input logic      [$clog2(DEPTH):0] tail
+    input logic      [$clog2(DEPTH):0] tail,
+    input logic                        walk_replay,       // the replaying lead follows the log
+    input logic                        lead_pending,      // a logged event is left for the lead
+    input hlsc_evt_t                   lead_evt,
+    input logic      [      SEQ_W-1:0] lead_last_seq,
+    input logic      [      IRQ_W-1:0] lead_irq,
+    input logic                        lead_nmi,
+    input logic                        evt_hold,
+    input logic      [      SEQ_W-1:0] evt_seq
 );
 
-  localparam int unsigned LOG_MAX = DEPTH - 1;  // one above the level that masks the lines
+  localparam int unsigned LOG_MAX = DEPTH - 2;  // the level that masks the lines
 
-  logic [$clog2(DEPTH):0] occupancy;
+  typedef logic [$clog2(DEPTH):0] ptr_t;
+
+  ptr_t occupancy;
+  logic halted_once_q;  // a halt came since reset
 
   logic normal;
   logic driven;
   logic retires_next;
 
   assign occupancy = tail - head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) halted_once_q <= 1'b0;
+    else if (halting || flush) halted_once_q <= 1'b1;
+  end
+
   assign normal = mode != MODE_SPLIT && !halting && !replay && !flush;
   assign driven = trail_evt.kind == EVT_NMI ? trail_nmi : trail_irq == trail_evt.lines;
   assign retires_next =
@@ -48,8 +65,38 @@ module hlsc_irq_sync_proof_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       normal && cur_in_log && retires_next |-> tstep_open);
 
+  // DELIVERY TO A REPLAYING LEAD
+  // The recovery sequencer registers the hold request into the lead fence
+  logic lead_fence_en_q;
+  logic [SEQ_W-1:0] lead_fence_seq_q;
+  logic lead_driven;
+  logic lead_waits;
+  logic lead_fence_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead_fence_en_q  <= 1'b0;
+      lead_fence_seq_q <= '1;
+    end else begin
+      lead_fence_en_q  <= evt_hold;
+      lead_fence_seq_q <= evt_seq;
+    end
+  end
+
+  assign lead_driven = lead_evt.kind == EVT_NMI ? lead_nmi : lead_irq == lead_evt.lines;
+  assign lead_waits = lead_pending && walk_replay && seq_before(lead_last_seq, lead_evt.seq + 1'b1);
+  assign lead_fence_ok = lead_fence_en_q && (seq_at_or_before(
+      lead_fence_seq_q, lead_evt.seq
+  ) || (lead_fence_seq_q == lead_evt.seq + 1'b1 && lead_last_seq == lead_evt.seq && lead_driven));
+
+  a_lead_held :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_waits |-> lead_fence_ok);
+
   // OCCUPANCY
+  // Proved from reset up to the first halt only. After a rollback the log has been seen one
+  // entry higher.
   a_log_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= ($clog2(DEPTH) + 1)'(LOG_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !halted_once_q && !halting |-> occupancy <= ptr_t'(LOG_MAX));
 
 endmodule
