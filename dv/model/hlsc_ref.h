@@ -33,6 +33,7 @@ void hlsc_ref_commit(int core, int slot, int pc, int npc, int insn, int rd_we, i
 
 /* CORE-SIDE AXI HANDSHAKES */
 void hlsc_ref_s_ar(int core, int id, int addr, int len, int size);
+void hlsc_ref_s_ar_shown(int core, int id, int addr, int len, int size); /* ARVALID high */
 void hlsc_ref_s_r(int core, int id, int64_t data, int resp, int last);
 void hlsc_ref_s_aw(int core, int id, int addr, int len, int size);
 void hlsc_ref_s_w(int core, int64_t data, int strb, int last);
@@ -140,6 +141,12 @@ enum hlsc_ref_counter {
   REF_N_SPLIT_BERR_TRAIL,
   REF_N_SPLIT_WRITES_WAITING,   /* trailing writes complete at the port, not yet on the master */
   REF_N_SPLIT_LOCAL_AFTER_SAFE, /* legal trailing writes answered locally after the safe state */
+  REF_N_HALT_SE_READS_BEFORE2,  /* side-effecting lead reads accepted two cycles before a rollback halt */
+  REF_N_HALT_SE_READS_BEFORE1,
+  REF_N_HALT_SE_READS_AT,       /* and in its first cycle */
+  REF_N_HALT_READS_BEFORE2,     /* the same for ordinary lead reads */
+  REF_N_HALT_READS_BEFORE1,
+  REF_N_HALT_READS_AT,
   REF_N_COUNT
 };
 

@@ -420,8 +420,7 @@
 
     // The flip waits until no read of the trailing core is in flight
     start_cycle = tb_cycle;
-    while (trail_core.state().pc != image.addr_of("count") && tb_cycle < start_cycle + 20000)
-      cycles(1);
+    wait_pc_between(trail_core, image.addr_of("count"), image.addr_of("count") + 4, 20000);
     target = trail_core.next_seq() + SEQ_W'(2);
     trail_core.flip_register_bit(int'(S0), 4);
     trail_core.knobs.rready_pct = 0;
@@ -501,8 +500,10 @@
                !trail_core.load_in_flight()) && tb_cycle < start_cycle + 5000)
         cycles(1);
 
-    // The write of that store goes out, the W of the next one is held
+    // The write of that store goes out in the cycle after it retires, the W
+    // of the next one is held
     if ($test$plusargs("HOLD_W")) begin
+      cycles(1);
       trail_core.knobs.hold_w = 1'b1;
       cycles(1);
       while ((hlsc_tb_top.trail_bus.cmt_valid & hlsc_tb_top.trail_bus.cmt_st_we) == '0 &&
