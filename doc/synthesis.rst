@@ -71,7 +71,7 @@ storage is in flops.
 A unit's worst slack is that of the worst path ending on one of its registers or macro
 pins. Paths that start in another unit are counted where they end.
 
-.. list-table:: Units
+.. list-table:: Units, measured by ``make synth`` on the current RTL
    :header-rows: 1
 
    * - Unit
@@ -81,88 +81,88 @@ pins. Paths that start in another unit are counted where they end.
      - Worst slack (ps)
      - Worst path
    * - ``u_trace_lead``
-     - 2,149
-     - 287.6
+     - 2,146
+     - 286.4
      - 0
-     - 957.6
+     - 963.2
      - ``lead_cmt_valid`` to ``next_seq_q``
    * - ``u_trace_trail``
-     - 2,141
-     - 285.9
+     - 2,121
+     - 284.9
      - 0
-     - 937.9
+     - 932.6
      - ``trail_cmt_valid`` to ``next_seq_q``
    * - ``u_fifo_lead``
-     - 11,327
-     - 6,147.1
+     - 11,652
+     - 6,161.9
      - 16
-     - 446.5
-     - ``stage_count_q`` to ``count_q``
+     - 171.7
+     - ``stage_count_q`` to ``stage_q``
    * - ``u_fifo_trail``
-     - 11,663
-     - 6,166.0
+     - 11,537
+     - 6,151.4
      - 16
-     - 225.9
+     - 292.3
      - lead FIFO ``stage_count_q`` to ``stage_q``
    * - ``u_compare``
-     - 2,881
-     - 411.5
+     - 2,846
+     - 409.4
      - 0
-     - 731.6
+     - 751.9
      - lead FIFO ``stage_count_q`` to ``fault_info_q``
    * - ``u_store_buf``
-     - 89,792
-     - 12,030.3
+     - 89,673
+     - 12,006.1
      - 0
-     - 143.1
-     - lead FIFO ``stage_count_q`` to ``ver_q``
+     - 172.3
+     - lead FIFO ``stage_count_q`` to ``sb_full_q``
    * - ``u_lead_port``
-     - 7,962
-     - 1,095.8
+     - 7,971
+     - 1,097.0
      - 0
-     - 225.6
-     - ``m_axi_rid`` to ``u_rd.slot_rp_wait``
+     - 279.9
+     - ``m_axi_rid`` to ``u_rd.slot_data``
    * - ``u_load_repl``
-     - 11,140
-     - 2,672.4
+     - 11,101
+     - 2,670.5
      - 4
-     - 230.7
-     - ``m_axi_rid`` to ``u_log.sent_q``
+     - 209.5
+     - ``m_axi_rid`` to ``u_log.lq_idx_q``
    * - ``u_axi_mux``
-     - 3,635
-     - 545.1
+     - 3,781
+     - 550.4
      - 0
-     - 424.1
+     - 510.1
      - ``m_axi_rid`` to ``u_ar_skid.skid_q``
    * - ``u_irq_sync``
-     - 3,690
-     - 479.4
+     - 3,713
+     - 482.6
      - 0
-     - 195.8
-     - lead trace ``rec_q`` to ``log_q``
+     - 349.0
+     - ``mptr_q`` to ``mptr_q``
    * - ``u_checkpoint``
-     - 6,321
-     - 928.7
+     - 6,372
+     - 930.8
      - 0
-     - 1171.2
+     - 1173.1
      - register file ``mode_act_q`` to ``pc_q``
    * - ``u_recovery``
-     - 1,200
-     - 148.4
+     - 1,223
+     - 149.7
      - 0
-     - 129.6
-     - lead trace ``rec_q`` to ``fence_seq_q``
+     - 290.8
+     - interrupt synchronizer ``mptr_q`` to ``fence_seq_q``
    * - ``u_fault_mgr``
-     - 1,867
+     - 1,860
      - 216.2
      - 0
-     - 1073.1
+     - 985.1
      - ``apb_paddr`` to ``ff_q``
    * - ``u_regs``
-     - 3,277
-     - 450.6
+     - 3,275
+     - 450.7
      - 0
-     - 724.3
+     - 787.6
      - ``m_axi_rid`` to ``stat_stall_q``
 
 Paths fixed
@@ -182,9 +182,9 @@ Paths that miss
 None. The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths
 from the replay match pointer through the log walk to the trailing outputs. The log entries
 at the match pointer are now prefetched into a three-entry window register, so the trailing
-side reads flops only, and it now meets the clock with 195.8 ps to spare. The closest path
-is the recovery unit's fence sequence, fed by the lead trace record, at 129.6 ps. The store
-buffer's verified pointer, fed by the compare's take request, follows at 143.1 ps.
+side reads flops only, and it now meets the clock with 349.0 ps to spare. The closest path
+is in the lead record FIFO, from its stage count to its stage registers, at 171.7 ps. The
+store buffer's full flag, fed by the same stage count, follows at 172.3 ps.
 
 Gate-level simulation
 ---------------------
