@@ -2,7 +2,8 @@
 """Run the regression list on the simulators and print one summary line."""
 
 import argparse
-import concurrent.futures
+import heapq
+import itertools
 import os
 import pathlib
 import shlex
@@ -45,6 +46,22 @@ def read_list(path):
 
 def build_tag(filelist, top):
     return top + "_" + filelist.replace("/", "_").replace(".", "_")
+
+
+# Bytes of source behind a file list, a rough measure of its build time
+def source_size(filelist):
+    listing = ROOT / filelist
+    if not listing.is_file():
+        return 0
+    total = 0
+    for raw in listing.read_text().splitlines():
+        words = raw.split("//", 1)[0].split()
+        if len(words) == 2 and words[0] == "-f":
+            total += source_size(words[1])
+        elif len(words) == 1 and not words[0].startswith(("+", "-")):
+            path = ROOT / words[0]
+            total += path.stat().st_size if path.exists() else 0
+    return total
 
 
 _build_locks = {}
@@ -108,6 +125,97 @@ def run_one(test, sim, build, timeout, jobs):
     return test, sim, passed, reason, time.time() - start
 
 
+# SCHEDULE
+# The Verilator builds go first, the largest first, each with a share of the cores in
+# proportion to its sources. The top's build, which most Verilator runs wait for, thus
+# starts at once and never waits behind a run. A build's cores count against --jobs like
+# the one core of a run, and the simulator runs fill the cores that the builds leave.
+# Verilator runs are queued as their build ends, ahead of the simulator runs still waiting.
+BUILD, VERILATOR_RUN, SIM_RUN = range(3)
+
+
+class Schedule:
+    def __init__(self, cores):
+        self.free = cores
+        self.cond = threading.Condition()
+        self.waiting = []
+        self.order = itertools.count()
+        self.open = 0
+
+    def add(self, priority, cores, work):
+        with self.cond:
+            heapq.heappush(self.waiting, (priority, next(self.order), cores, work))
+            self.open += 1
+            self.cond.notify_all()
+
+    def _start(self, cores, work):
+        def body():
+            try:
+                work(cores)
+            finally:
+                with self.cond:
+                    self.free += cores
+                    self.open -= 1
+                    self.cond.notify_all()
+        threading.Thread(target=body, daemon=True).start()
+
+    def run(self):
+        with self.cond:
+            while self.open:
+                while self.waiting and self.free > 0:
+                    _, _, cores, work = heapq.heappop(self.waiting)
+                    cores = min(cores, self.free)
+                    self.free -= cores
+                    self._start(cores, work)
+                self.cond.wait()
+
+
+# Builds in the order to start them, largest first, each with its share of the cores
+def build_plan(keys, cores):
+    sizes = {key: source_size(key[0]) for key in keys}
+    total = sum(sizes.values()) or 1
+    ordered = sorted(keys, key=lambda key: -sizes[key])
+    return [(key, max(1, round(cores * sizes[key] / total))) for key in ordered]
+
+
+def schedule(jobs, build, args, report):
+    plan = Schedule(args.jobs)
+    tests_of = {}
+    for test, sim in jobs:
+        if sim == "verilator":
+            tests_of.setdefault((test.filelist, test.top), []).append(test)
+
+    def run_work(test, sim):
+        def work(cores):
+            try:
+                result = run_one(test, sim, build, args.timeout, cores)
+            except Exception as error:  # a runner fault fails the test, never the summary
+                result = (test, sim, False, f"runner error: {error!r}", 0.0)
+            report(*result)
+        return work
+
+    def build_work(key):
+        def work(cores):
+            try:
+                ok, _, log = verilator_build(build, key[0], key[1], cores)
+                reason = f"build failed, see {log}"
+            except Exception as error:
+                ok, reason = False, f"build failed: {error!r}"
+            for test in tests_of[key]:
+                if ok:
+                    plan.add(VERILATOR_RUN, 1, run_work(test, "verilator"))
+                else:
+                    report(test, "verilator", False, reason, 0.0)
+        return work
+
+    for key, share in build_plan(list(tests_of), args.jobs):
+        plan.add(BUILD, share, build_work(key))
+    for test, sim in jobs:
+        if sim != "verilator":
+            plan.add(SIM_RUN, 1, run_work(test, sim))
+    plan.run()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
@@ -132,26 +240,33 @@ def main():
         print("no test selected")
         return 1
 
-    passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, s, build, args.timeout, args.jobs)
-                   for t, s in jobs]
-        for future in concurrent.futures.as_completed(futures):
-            test, sim, ok, reason, seconds = future.result()
-            label = f"{test.name} [{sim}] {seconds:.0f} s"
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    print_lock = threading.Lock()
+
+    def report(test, sim, ok, reason, seconds):
+        label = f"{test.name} [{sim}] {seconds:.0f} s"
+        with print_lock:
             if ok:
-                passed += 1
+                counts["passed"] += 1
                 print(f"PASS  {label}", flush=True)
             elif test.known_failing:
-                known += 1
+                counts["known"] += 1
                 print(f"KNOWN {label}: {reason}", flush=True)
             else:
-                failed += 1
+                counts["failed"] += 1
                 print(f"FAIL  {label}: {reason}", flush=True)
-    if known:
-        print(f"{known} known failing, listed in the README's known issues")
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+
+    schedule(jobs, build, args, report)
+
+    # Every job must have reported, or the run is not a pass
+    missing = len(jobs) - sum(counts.values())
+    if missing:
+        print(f"FAIL  {missing} jobs ended without a result", flush=True)
+        counts["failed"] += missing
+    if counts["known"]:
+        print(f"{counts['known']} known failing, listed in the README's known issues")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 0 if counts["failed"] == 0 else 1
 
 
 if __name__ == "__main__":
