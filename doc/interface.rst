@@ -574,9 +574,13 @@ cycle P + L - 1, that is L - 1 cycles after its lead record. A record that arriv
 last allowed cycle is still seen, because the trailing FIFO passes a record to its head in
 the cycle it leaves ``trace_in``. The trailing core retires a record one cycle after its
 lead record at the earliest (see the fences), so the trailing core has L - 2 cycles of
-slack at every latency. The same holds at an interrupt event: a trailing core that retires
-S no more than L - 2 cycles after the lead did, and takes the event in the cycle it is
-driven, retires S + 1 by its cut-off (see Three-step delivery).
+slack at every latency. At an interrupt event it has L - 3 cycles of slack at S, because
+it retires S + 1 in a cycle of its own, after S and before any later record. A trailing
+core that retires S no more than L - 2 cycles after the lead did, and takes the event in
+the cycle it is driven, retires S + 1 and the records after it by their cut-offs (see
+Three-step delivery). The trailing core therefore needs two cycles for each event, and the
+lead fence holds the lead for one cycle after every record that logs an event (see Fences),
+so this slack does not shrink from one event to the next.
 
 Outcomes, checked in this order for each record:
 
@@ -651,6 +655,9 @@ cycle c + 1.
    * - lead, asleep with its lines kept and the event log nearly full
      - 1
      - ``lead_last``
+   * - lead, the cycle after a record that logs an event
+     - 1
+     - ``lead_last``
    * - lead, halt (rollback, resync or safe state) and resync drain
      - 1
      - ``lead_last`` at the closing
@@ -668,7 +675,7 @@ cycle c + 1.
      - 0
      - don't care
 
-The lead fence is low from the first cycle after reset. It closes for three limits:
+The lead fence is low from the first cycle after reset. It closes for four limits:
 
 - the lead shim cannot take two records a cycle for the fence's reaction time. The shim
   holds at most 2L records while verification is not held, so this limit is reached only
@@ -682,6 +689,12 @@ The lead fence is low from the first cycle after reset. It closes for three limi
   fewer than 6 entries. Without it a program whose record after each WFI is again a WFI
   would add one entry a cycle. During a replay nothing is appended and the lines are
   masked, so this limit never holds a replaying lead.
+- in lockstep and outside a replay, for one cycle after a cycle in which the lead commit
+  port carried a record that logs an event (an IRQ or NMI trap record, or the record after
+  a WFI). The trailing core takes two cycles for each event, so without it a lead that logs
+  an event every cycle, such as a WFI loop that wakes at once, would pull a trailing core
+  that lags by L - 2 cycles past its cut-off. Each interrupt and wake-up costs the lead at
+  most one cycle.
 
 An event is undelivered from the cycle after its lead record S + 1 appears on the lead port,
 so the trailing fence of that cycle already holds at S. The trailing fence therefore never
@@ -794,8 +807,9 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
   the cycle of record S + 1. Its NMI bit is set when ``lead_nmi`` was high in any of those
   cycles.
 
-An entry leaves the log when lead record S + 1 is verified. LAST_EVENT shows the most
-recent entry logged. It shows a wake event as kind 2 whether or not its NMI bit is set.
+An entry leaves the log when lead record S + 1 is verified. The log never holds more than
+7 entries, one above the 6 at which the lines are masked and the lead fence holds a sleeping
+lead, so no event is ever dropped. LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or not its NMI bit is set.
 
 A wake event with the NMI bit comes from a lead in its NMI handler that executes WFI while
 a second NMI is pending. The pending NMI wakes the lead, which takes no trap until its
@@ -919,7 +933,9 @@ Rules for both cores
 - A store reaches the port after it retires, through a post-commit queue of four entries.
 - A load is presented only when the core will retire it. Its record must be admitted by the
   fence in that cycle, and once its read is accepted the core retires that record as its
-  next load-class record before it takes any interrupt.
+  next load-class record before it takes any interrupt. The record is numbered at most 32
+  after the last record the core has retired, so that a replay reaches every retained read
+  before record E + 64 (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in
   an earlier cycle.
 - At most 8 reads of a core are accepted and not yet retired.
@@ -982,19 +998,30 @@ orphans number fewer than 16 together. One rollback leaves at most 8 orphans, so
 stalls the lead only when a second rollback follows before the interconnect has answered the
 orphans of the first. The stall then lasts until enough of them have been answered.
 
+A lead read is sent in the first cycle in which it is offered on the master. Let h be the
+cycle in which ``halt_req`` rises. From cycle h until ``halt_req`` falls no lead read is
+sent. A read that was not sent by cycle h - 1 is answered locally and never sent, whatever
+it waited for. A read sent by cycle h - 1 stays on the master until the interconnect takes
+it, and it is an orphan if it is still open at the halt. The reads that reach the
+interconnect are therefore fixed in the cycle before the halt, and the retained log is cut
+at the flush on the same boundary (see Rollback), so the device of a side-effecting read
+sees it exactly once. Either it was sent before the halt and the replay
+answers it from its entry, or it was not and the re-execution sends it.
+
 A read is side-effecting when its address matches an enabled region at the cycle it is
 accepted. Region i matches when REGIONi_CTRL.EN is set and (addr & MASK) equals (BASE &
 MASK).
 
-Ordinary read. It is sent on the master no later than the cycle after it is accepted,
-unless older reads are still waiting to be sent. Lead reads are sent in the order they were
-accepted. The returned word is merged with the store buffer: each byte of the word that a
-buffered store wrote, held or released but not yet answered, is replaced by the youngest
-such store's byte. Stores of an illegal form are never merged. On an error response the
-data is 0 and no merge applies. The read path adds 2 cycles to the interconnect's latency
-when the interconnect answers 2 or more cycles after its AR handshake, and 3 when it
-answers in the next cycle, because the merge snapshot takes three cycles from the
-acceptance of the read.
+Ordinary read. It is sent on the master no later than the cycle after it is accepted or the
+cycle after the AR handshake of the lead read sent before it, whichever is later, unless
+older reads are still waiting to be sent. In split mode a trailing read can take the master
+first. Lead reads are sent in the order they were accepted. The returned word is merged
+with the store buffer: each byte of the word that a buffered store wrote, held or released
+but not yet answered, is replaced by the youngest such store's byte. Stores of an illegal
+form are never merged. On an error response the data is 0 and no merge applies. The read
+path adds 2 cycles to the interconnect's latency when the interconnect answers 2 or more
+cycles after its AR handshake, and 3 when it answers in the next cycle, because the merge
+snapshot takes three cycles from the cycle before the read is sent.
 
 Side-effecting read. It is never merged. It is sent only when no side-effecting store is
 left in the store buffer, so it waits for every older side-effecting store to be verified,
@@ -1201,8 +1228,10 @@ At the flush:
 - The load queue is cut back to its oldest unverified entry, so every unverified entry is
   dropped. Responses still to come for ordinary reads are discarded when they return.
 - The retained side-effecting reads keep their unverified entries up to, not including,
-  the first one whose read was never sent. That one and every later one are dropped. A kept
-  entry whose response has not returned is filled when it does.
+  the first one whose device read was never sent, counting sends before earlier halts.
+  That one and every later one are dropped. An entry that a replay matched keeps the send
+  of the read it was made for. A kept entry whose response has not returned is filled when
+  it does.
 - The event log keeps its unverified entries, all marked undelivered.
 
 Replay
@@ -1219,7 +1248,9 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
 - Each lead side-effecting read is matched, in order, against the next retained entry. If
   ARADDR, ARSIZE and ARLEN are equal, the read is answered from the entry once it is
   filled and is never reissued. Its new load-queue entry gets the same data and response.
-  Otherwise the replay ends early and the read proceeds as new.
+  Otherwise the replay ends early and the read proceeds as new. The read is matched in the
+  first cycle it is presented, whether or not it is accepted then, and after a miss the
+  lead fence is open from the next cycle unless a limit closes it.
 - Ordinary reads are always reissued with a new merge and never end the replay.
 
 The replay ends early, counting one replay fault, when:
@@ -1240,10 +1271,13 @@ leaves them in force.
 The replay ends normally once record E has been retired (or was already verified at the
 resume) and no retained entry or event is left. A WFI numbered E with no event ends it
 normally, because the lead was asleep there at the halt. At any end, the rest of both logs is
-dropped and the live lines are unmasked. An event dropped by an early end can still hold
-the trailing fence in the cycle after it is dropped. Each NMI event among the dropped ones
-becomes pending again, in addition to any NMI already pending, up to three in all, so the
-lead takes each of them. STATUS.REPLAY is high from the resume until the end.
+dropped and the live lines are unmasked. A dropped retained entry whose response is still
+to come stays taken until the response returns, and that response is discarded. Entries
+are reused in order, so a new side-effecting read that needs this entry waits for the
+response. An event dropped by an early end can still hold the trailing fence in the cycle
+after it is dropped. Each NMI event among the dropped ones becomes pending again, in
+addition to any NMI already pending, up to three in all, so the lead takes each of them.
+STATUS.REPLAY is high from the resume until the end.
 
 Resync
 ------

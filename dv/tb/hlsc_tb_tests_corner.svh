@@ -129,6 +129,10 @@
   // while the trailing core sleeps, and the trailing core takes it while the
   // lead sleeps in the second. The next NMI wakes both from the second. A halt
   // ends a sleep, so the program waits out the resync before its first WFI.
+  // The lead is held for a cycle after its NMI trap record, so it sleeps again
+  // three cycles after the trap at the earliest, and the trailing core takes the
+  // NMI two cycles after it at the earliest. The trailing core therefore wakes
+  // two cycles after its NMI shows, which still meets its cut-off at L = 8.
   function automatic hlsc_tb_asm wfi_pair_program(int unsigned rounds);
     hlsc_tb_asm image;
     image = new();
@@ -168,6 +172,7 @@
     irq = get_irq_knobs();
     lead_core.knobs.full_rate();
     trail_core.knobs.full_rate();
+    trail_core.knobs.wake_delay = 2;
     start();
     if (latency != 64) resync(latency, MODE_ROLLBACK);
     for (int pulse = 0; pulse < 2 * rounds; pulse++) begin
@@ -415,8 +420,7 @@
 
     // The flip waits until no read of the trailing core is in flight
     start_cycle = tb_cycle;
-    while (trail_core.state().pc != image.addr_of("count") && tb_cycle < start_cycle + 20000)
-      cycles(1);
+    wait_pc_between(trail_core, image.addr_of("count"), image.addr_of("count") + 4, 20000);
     target = trail_core.next_seq() + SEQ_W'(2);
     trail_core.flip_register_bit(int'(S0), 4);
     trail_core.knobs.rready_pct = 0;
@@ -496,8 +500,10 @@
                !trail_core.load_in_flight()) && tb_cycle < start_cycle + 5000)
         cycles(1);
 
-    // The write of that store goes out, the W of the next one is held
+    // The write of that store goes out in the cycle after it retires, the W
+    // of the next one is held
     if ($test$plusargs("HOLD_W")) begin
+      cycles(1);
       trail_core.knobs.hold_w = 1'b1;
       cycles(1);
       while ((hlsc_tb_top.trail_bus.cmt_valid & hlsc_tb_top.trail_bus.cmt_st_we) == '0 &&

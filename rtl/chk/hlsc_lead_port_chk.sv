@@ -5,6 +5,7 @@ module hlsc_lead_port_chk
     input logic                            clk,
     input logic                            rst_n,
     input mode_e                           mode,
+    input logic                            halt_next,
     input logic                            discard,
     input logic                            busy,
     input logic                            drain,
@@ -60,6 +61,8 @@ module hlsc_lead_port_chk
     input logic                            lq_fill,
     input logic                            lq_se_sent,
     input logic     [        SE_PTR_W-1:0] lq_se_sent_idx,
+    input logic                            lq_se_resp,
+    input logic     [        SE_PTR_W-1:0] lq_se_resp_idx,
     input logic                            lq_rp_valid,
     input logic                            lq_rp_take,
     input logic                            lq_rp_miss,
@@ -140,11 +143,12 @@ module hlsc_lead_port_chk
   a_sbw_discard :
   assert property (@(posedge clk) disable iff (!rst_n) discard |-> !sbw_valid);
 
+  // A read the mux has not taken is withdrawn only when a halt is about to start.
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_ar_valid && !rd_ar_ready |=> rd_ar_valid && $stable(
+      rd_ar_valid && !rd_ar_ready |=> halt_next || discard || (rd_ar_valid && $stable(
       {rd_ar_addr, rd_ar_size}
-  ));
+  )));
 
   a_rd_r_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rd_r_ready);
@@ -152,8 +156,13 @@ module hlsc_lead_port_chk
   a_rd_r_owed :
   assert property (@(posedge clk) disable iff (!rst_n) rd_r_valid |-> sent_wr_q != sent_rd_q);
 
+  // No lead read leaves from the cycle before halt_req rises until the halt ends.
   a_rd_halt :
-  assert property (@(posedge clk) disable iff (!rst_n) discard && rd_ar_valid |-> pres_q);
+  assert property (@(posedge clk) disable iff (!rst_n) halt_next || discard |-> !rd_ar_valid);
+
+  // A retained entry counts as sent only once the mux has taken its read.
+  a_se_sent_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_se_sent |-> rd_ar_valid && rd_ar_ready);
 
   // Acceptance leaves an entry of the sent list for every read it may still send.
   a_sent_room :
@@ -220,6 +229,29 @@ module hlsc_lead_port_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       lq_se_sent |-> se_unsent[lq_se_sent_idx] ||
       (lq_alloc_se && (lq_alloc_se_idx == lq_se_sent_idx)));
+
+  // A retained entry is never given to a new read while a response sent for it is owed,
+  // also when the entry was dropped by a rollback or a replay end.
+  logic [SE_DEPTH-1:0] se_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      se_owed <= '0;
+    end else begin
+      for (int i = 0; i < SE_DEPTH; i++) begin
+        if (lq_se_resp && (lq_se_resp_idx == SE_PTR_W'(i))) se_owed[i] <= 1'b0;
+        if (lq_se_sent && (lq_se_sent_idx == SE_PTR_W'(i))) se_owed[i] <= 1'b1;
+      end
+    end
+  end
+
+  a_se_alloc_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_alloc_se |-> !se_owed[lq_alloc_se_idx] ||
+      (lq_se_resp && (lq_se_resp_idx == lq_alloc_se_idx)));
+
+  a_se_resp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_se_resp |-> se_owed[lq_se_resp_idx]);
 
   a_take_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
