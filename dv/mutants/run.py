@@ -189,21 +189,22 @@ def main():
     runnable = [r for r in rows if r["test"] != PENDING]
     results = {}
     started = time.time()
+    rows_of = {}
+    for row in runnable:
+        rows_of.setdefault(row["test"], []).append(row)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = [pool.submit(baseline, build, name, args)
-                 for name in sorted({r["test"] for r in runnable})]
-        base_verdict = {}
+        # A test's mutants are queued as soon as its own baseline passes
+        bases = [pool.submit(baseline, build, name, args) for name in sorted(rows_of)]
+        jobs = []
         for future in concurrent.futures.as_completed(bases):
             name, verdict, note = future.result()
-            base_verdict[name] = verdict
-            if verdict != PASSED:
-                problems.append(f"{name} does not pass on an unmodified copy ({verdict}) {note}")
-
-        jobs = [pool.submit(mutant, build, r, args) for r in runnable
-                if base_verdict.get(r["test"]) == PASSED]
-        for row in runnable:
-            if base_verdict.get(row["test"]) != PASSED:
+            if verdict == PASSED:
+                jobs += [pool.submit(mutant, build, r, args) for r in rows_of[name]]
+                continue
+            problems.append(f"{name} does not pass on an unmodified copy ({verdict}) {note}")
+            for row in rows_of[name]:
                 results[row["id"]] = (row, BASELINE_FAILS, "", 0.0)
+
         for future in concurrent.futures.as_completed(jobs):
             row, verdict, note, seconds = future.result()
             results[row["id"]] = (row, verdict, note, seconds)
