@@ -11,9 +11,15 @@ ASAP7_F := syn/hlsc_asap7.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hlsc_top rtl/hlsc_waivers.vlt
 SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 
-.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab mutants coverage formal synth pnr model clean rollbacks
+.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab elab-rtl elab-asap7 mutants coverage formal synth pnr model clean rollbacks
 
-ci: lint test elab mutants coverage formal
+# The short steps, each a few single-threaded commands, run side by side, and the long ones
+# after them, each with every job.
+ci:
+	$(MAKE) -j$(JOBS) --output-sync=target lint-rtl lint-asap7 lint-chk elab-rtl elab-asap7 formal
+	$(MAKE) test
+	$(MAKE) mutants
+	$(MAKE) coverage
 
 # LINT
 lint: lint-rtl lint-asap7 lint-chk
@@ -52,8 +58,12 @@ rollbacks:
 	  echo "$$lines" | sort -n -k3 | tail -n 1
 
 # ELABORATION FOR SYNTHESIS
-elab:
+elab: elab-rtl elab-asap7
+
+elab-rtl:
 	$(ELAB_RUN) -f $(RTL_F)
+
+elab-asap7:
 	$(ELAB_RUN) -f $(ASAP7_F) syn/asap7/fakeregfile_128x64.sv
 
 # MUTANTS (rows whose test exists)
