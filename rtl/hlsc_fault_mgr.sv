@@ -111,20 +111,28 @@ module hlsc_fault_mgr
 
   logic safe_q;
   logic rollback_q;
+  logic owed_q;  // rollback requested, recovery not yet busy
   logic go_safe;
+  logic rollback_open;
 
   always_comb begin
     go_safe = (cfg.cfg.mode == MODE_DETECT) ? detect_hit : perm_hit;
   end
 
+  // A requested rollback holds off the next one until the recovery shows busy. Busy rises
+  // in the cycle after the request, or later while the cores are still halted, so faults
+  // in consecutive cycles would otherwise request twice.
+  assign rollback_open = !rollback_q && !owed_q && !rcv.busy && !rcv.safe && !safe_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       safe_q     <= 1'b0;
       rollback_q <= 1'b0;
+      owed_q     <= 1'b0;
     end else begin
       safe_q     <= safe_q || go_safe;
-      rollback_q <= rollback_hit && !go_safe && !safe_q && !rcv.busy && !rcv.safe &&
-                    (cfg.cfg.mode == MODE_ROLLBACK);
+      rollback_q <= rollback_hit && !go_safe && rollback_open && (cfg.cfg.mode == MODE_ROLLBACK);
+      owed_q     <= (owed_q || rollback_q) && !rcv.busy && !rcv.safe && !safe_q;
     end
   end
 

@@ -32,6 +32,17 @@ module hlsc_fault_mgr_chk
   a_rollback_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rollback |=> !rollback);
 
+  // One request until the recovery is busy with it
+  logic requested_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) requested_q <= 1'b0;
+    else requested_q <= (requested_q || rollback) && !busy && !safe;
+  end
+
+  a_rollback_once :
+  assert property (@(posedge clk) disable iff (!rst_n) requested_q |-> !rollback);
+
   a_rollback_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n) rollback |-> $past(
       |(hit & ~(NUM_FSRC'(1) << FSRC_WRERR))
