@@ -81,9 +81,14 @@ module hlsc_fault_mgr_proof
   assign halt_timeout = (cmp_valid && cmp_info.src == FSRC_HALTTO) ||
       (repl_valid && repl_info.src == FSRC_HALTTO) || (rcv_valid && rcv_info.src == FSRC_HALTTO);
 
+  logic rollback_kept_q;
+  logic requested_q;  // rollback requested, recovery not yet busy
+
   always_ff @(posedge clk) begin
-    safe_kept_q    <= rst_n && fm.safe;
-    timeout_seen_q <= rst_n && halt_timeout;
+    safe_kept_q     <= rst_n && fm.safe;
+    timeout_seen_q  <= rst_n && halt_timeout;
+    rollback_kept_q <= rst_n && fm.rollback;
+    requested_q     <= rst_n && (requested_q || fm.rollback) && !rcv_busy && !rcv_safe && !fm.safe;
   end
 
   // PROPERTIES
@@ -92,6 +97,8 @@ module hlsc_fault_mgr_proof
       p_safe_sticky : assert (!safe_kept_q || fm.safe);
       p_rollback_not_safe : assert (!(fm.rollback && fm.safe));
       p_halt_timeout_safe : assert (!timeout_seen_q || fm.safe);
+      p_rollback_pulse : assert (!(rollback_kept_q && fm.rollback));
+      p_rollback_once : assert (!(requested_q && fm.rollback));
     end
   end
 
@@ -101,6 +108,9 @@ module hlsc_fault_mgr_proof
       c_rollback : cover (fm.rollback);
       c_safe_by_bucket : cover (fm.safe && !timeout_seen_q && cfg_in.mode == MODE_ROLLBACK);
       c_rollback_then_safe : cover (fm.safe && safe_kept_q && $past(fm.rollback, 2));
+      c_fault_while_requested :
+      cover (requested_q && !rcv_busy && cmp_valid && cmp_info.src == FSRC_COMPARE &&
+             cfg_in.mode == MODE_ROLLBACK);
     end
   end
 

@@ -9,5 +9,7 @@ bind hlsc_fault_mgr hlsc_fault_mgr_proof_chk u_fault_mgr_proof_chk (
     .rcv_valid (rcv_fault.valid),
     .rcv_src   (rcv_fault.info.src),
     .rollback  (fm.rollback),
-    .safe      (fm.safe)
+    .safe      (fm.safe),
+    .busy      (rcv.busy),
+    .rcv_safe  (rcv.safe)
 );

@@ -11,7 +11,9 @@ module hlsc_fault_mgr_proof_chk
     input logic       rcv_valid,
     input fault_src_e rcv_src,
     input logic       rollback,
-    input logic       safe
+    input logic       safe,
+    input logic       busy,
+    input logic       rcv_safe
 );
 
   logic halt_timeout;
@@ -27,5 +29,18 @@ module hlsc_fault_mgr_proof_chk
 
   a_halt_timeout_safe :
   assert property (@(posedge clk) disable iff (!rst_n) halt_timeout |=> safe);
+
+  a_rollback_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rollback |=> !rollback);
+
+  logic requested_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) requested_q <= 1'b0;
+    else requested_q <= (requested_q || rollback) && !busy && !rcv_safe && !safe;
+  end
+
+  a_rollback_once :
+  assert property (@(posedge clk) disable iff (!rst_n) requested_q |-> !rollback);
 
 endmodule
