@@ -525,7 +525,8 @@ leak in the same cycle cancel out. A fault is permanent when the bucket after it
 is at or above the threshold, and a halt timeout is always permanent. The decision is
 registered, one cycle after the report. Rollback mode asks for a rollback on a transient
 fault from any source except replay and write error, unless a rollback or the safe state is
-already running. Detect-only mode sets the safe state on any fault except a write error, and
+already running. A flag set by the request holds off the next one until the recovery
+sequencer shows busy, which is one cycle later or, with the cores still halted, later still. Detect-only mode sets the safe state on any fault except a write error, and
 the other modes on a permanent one. The first-fault record takes the lowest source code of
 the cycle and is kept until IRQ_STATUS.FAULT is cleared.
 

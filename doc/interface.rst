@@ -1114,9 +1114,11 @@ Faults
      - 0, 0, 0
 
 Sources 0 to 4 are off in split mode. After the fault that starts a rollback, sources 0, 1
-and 3 are silent because verification stops. Load-address faults can still be counted
-until ``halt_req`` rises, after which trailing reads are no longer checked. At most one
-fault per source is counted in a cycle.
+and 3 are silent because verification stops. A load-address fault is counted when it is
+raised before ``halt_req`` rises, and from that cycle trailing reads are no longer checked.
+Because it is raised up to 2 cycles after its AR handshake or fill, a wrong trailing read
+whose later event falls in one of the two cycles before the rise may go uncounted. At most
+one fault per source is counted in a cycle.
 
 Leaky buckets
 ~~~~~~~~~~~~~
@@ -1167,9 +1169,12 @@ manager. A CTRL.MODE write whose access phase is that cycle takes effect one cyc
 the old mode governs the fault.
 
 A transient fault during a rollback is counted and starts nothing new, because the rollback
-already returns to the last verified state. A permanent one sets the safe state. When
-several sources report in one cycle, all are counted, the strongest action is taken, and
-the first-fault record takes the lowest source code.
+already returns to the last verified state. A permanent one sets the safe state. A rollback
+is under way from the cycle after the fault that starts it, which covers the cycles before
+``halt_req`` rises and any wait for the cores to lower ``halted``. Faults in consecutive
+cycles therefore start one rollback. When several sources report in one cycle, all are
+counted, the strongest action is taken, and the first-fault record takes the lowest source
+code.
 
 Safe state
 ~~~~~~~~~~
@@ -1185,7 +1190,8 @@ Rollback
 --------
 
 A transient fault in rollback mode starts a rollback. Cycle figures count from the cycle
-the fault reaches the fault manager (cycle D for a record fault).
+the fault reaches the fault manager. This is cycle D for a record fault, and for a
+load-address fault the cycle in which it is raised (see Faults).
 
 .. list-table::
    :header-rows: 1
