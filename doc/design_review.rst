@@ -470,3 +470,20 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``unit_irq_sync_lag8_late`` (every record at lag L - 1, where exactly the predicted
        records are one cycle late), ``unit_irq_sync_lag8`` (lag L - 2, no record late)
      - passes
+   * - DR-47
+     - Load-address faults in consecutive cycles, from a run of trailing loads after a
+       corrupted base register, made the fault manager request a rollback in two cycles in a
+       row. The recovery sequencer shows busy only in the cycle after a request, so the
+       second request saw it low. The sequencer ignored the second one, but the fault
+       manager's checker failed and a request while the cores were still halted could be
+       repeated. The text also left open whether a load-address fault raised after
+       ``halt_req`` rose, for a read checked before it, is counted.
+     - medium, rollback request
+     - A request sets a flag that holds off the next one until the sequencer shows busy or
+       the safe state is set. The specification says that a rollback is under way from
+       the cycle after its fault, that a load-address fault counts when it is raised before
+       ``halt_req`` rises, and that a load-address fault's rollback figures count from that
+       raise.
+     - ``test_open_reads_fault_l8``, ``test_open_reads_fault_l256``, fault-manager proof
+       (``p_rollback_pulse``, ``p_rollback_once``)
+     - passes, except that L = 256 still fails on trailing answers in the halt
