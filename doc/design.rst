@@ -328,7 +328,8 @@ core's RREADY. In the serve cycle the RAM is read at trail. In the next cycle ad
 size and length are compared with the RAM word, a mismatch raises the load-address fault
 directly from it, and the answer is queued. It leaves as ARLEN + 1 beats with the entry's
 data and response. Reads that wait during a rollback halt are answered OKAY with data 0 and
-are not checked. The RAM cannot read the word being filled, because a read needs trail to
+are not checked. Answers already queued are shown the same way from the halt on, except a
+beat that was shown and not taken, which keeps its value until it is taken. The RAM cannot read the word being filled, because a read needs trail to
 differ from fill.
 
 Retained reads. Sixteen flop entries keep each side-effecting lead read until the verified
@@ -527,7 +528,8 @@ leak in the same cycle cancel out. A fault is permanent when the bucket after it
 is at or above the threshold, and a halt timeout is always permanent. The decision is
 registered, one cycle after the report. Rollback mode asks for a rollback on a transient
 fault from any source except replay and write error, unless a rollback or the safe state is
-already running. Detect-only mode sets the safe state on any fault except a write error, and
+already running. A flag set by the request holds off the next one until the recovery
+sequencer shows busy, which is one cycle later or, with the cores still halted, later still. Detect-only mode sets the safe state on any fault except a write error, and
 the other modes on a permanent one. The first-fault record takes the lowest source code of
 the cycle and is kept until IRQ_STATUS.FAULT is cleared.
 

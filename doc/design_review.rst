@@ -402,8 +402,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        takes a lead read only when its AR output register frees in that cycle, and a
        retained entry is marked sent when the mux takes its read. The specification defines
        a send and states the rule under Lead reads.
-     - ``unit_lead_path_s1``, ``unit_lead_path_s2``, ``test_replay_wfi_s3``, assertions
-       ``a_rd_halt``, ``a_se_sent_taken`` and ``a_ar_lead_next``
+     - ``test_read_at_halt_l8``, ``test_read_at_halt_l256``, ``test_replay_wfi_s3``,
+       ``unit_lead_path_s1``, ``unit_lead_path_s2``, assertions ``a_rd_halt``,
+       ``a_se_sent_taken`` and ``a_ar_lead_next``
      - passes
    * - DR-41
      - A side-effecting read to a slow device is kept unfilled by a rollback, and the replay
@@ -416,7 +417,8 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        taken again only after the response returns, which is then discarded, and entries are
        reused in order. The specification now states this under Replay, and the lead-port
        checker tracks every entry from the take of its read to its response.
-     - ``unit_lead_path_s1``, ``unit_lead_path_s2``, assertion ``a_se_alloc_owed``
+     - ``test_replay_owed_read``, ``unit_lead_path_s1``, ``unit_lead_path_s2``, assertion
+       ``a_se_alloc_owed``
      - passes
    * - DR-42
      - Once a send means the first cycle on the master, a read accepted while the previous
@@ -427,8 +429,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - The bound is the later of the cycle after acceptance and the cycle after the previous
        lead read's AR handshake. In split mode a trailing read can go first. Every read not
        sent by the cycle before the halt is withheld, whatever it waited for.
-     - reference model check and a top-level test with a slow ARREADY (requested)
-     - open
+     - ``test_read_path_timing`` (ARREADY low most of the time, sends and answers checked
+       to the cycle), ``test_read_at_halt_l8``, ``test_read_at_halt_l256``
+     - passes
    * - DR-43
      - At a second rollback, the retained cut "at the first entry whose read was never sent"
        could be read against the replayed read, which a match answers from the entry and
@@ -470,3 +473,20 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``unit_irq_sync_lag8_late`` (every record at lag L - 1, where exactly the predicted
        records are one cycle late), ``unit_irq_sync_lag8`` (lag L - 2, no record late)
      - passes
+   * - DR-47
+     - Load-address faults in consecutive cycles, from a run of trailing loads after a
+       corrupted base register, made the fault manager request a rollback in two cycles in a
+       row. The recovery sequencer shows busy only in the cycle after a request, so the
+       second request saw it low. The sequencer ignored the second one, but the fault
+       manager's checker failed and a request while the cores were still halted could be
+       repeated. The text also left open whether a load-address fault raised after
+       ``halt_req`` rose, for a read checked before it, is counted.
+     - medium, rollback request
+     - A request sets a flag that holds off the next one until the sequencer shows busy or
+       the safe state is set. The specification says that a rollback is under way from
+       the cycle after its fault, that a load-address fault counts when it is raised before
+       ``halt_req`` rises, and that a load-address fault's rollback figures count from that
+       raise.
+     - ``test_open_reads_fault_l8``, ``test_open_reads_fault_l256``, fault-manager proof
+       (``p_rollback_pulse``, ``p_rollback_once``)
+     - passes, except that L = 256 still fails on trailing answers in the halt

@@ -713,7 +713,8 @@ stops retiring, writes out its post-commit stores, waits for every response, and
 
 - In a rollback and in the safe state, every read of either core that is open or
   presented is answered locally with OKAY and data 0, in order, one beat a cycle, starting
-  no later than h + 2. Every write is accepted, answered OKAY and dropped. A dropped lead
+  no later than h + 2. A beat that is valid in cycle h - 1 and not taken keeps its value
+  until it is taken, and every later beat is a local answer. Every write is accepted, answered OKAY and dropped. A dropped lead
   write always belongs to an unverified store, because verification waits for the write.
   Trailing reads are not checked. Trailing transfers that split mode forwarded to the
   interconnect are the exception (see Split mode under Data ports).
@@ -810,9 +811,10 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
   the cycle of record S + 1. Its NMI bit is set when ``lead_nmi`` was high in any of those
   cycles.
 
-An entry leaves the log when lead record S + 1 is verified. The log never holds more than
-7 entries, one above the 6 at which the lines are masked and the lead fence holds a sleeping
-lead, so no event is ever dropped. LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or not its NMI bit is set.
+An entry leaves the log when lead record S + 1 is verified. From reset to the first halt
+the log never holds more than 6 entries. The lines are masked from 6 entries on, and because
+the lead fence holds the lead for a cycle after each record that logs an event, no event
+arrives after the mask. After a rollback the log can hold one more entry. LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or not its NMI bit is set.
 
 A wake event with the NMI bit comes from a lead in its NMI handler that executes WFI while
 a second NMI is pending. The pending NMI wakes the lead, which takes no trap until its
@@ -1117,9 +1119,11 @@ Faults
      - 0, 0, 0
 
 Sources 0 to 4 are off in split mode. After the fault that starts a rollback, sources 0, 1
-and 3 are silent because verification stops. Load-address faults can still be counted
-until ``halt_req`` rises, after which trailing reads are no longer checked. At most one
-fault per source is counted in a cycle.
+and 3 are silent because verification stops. A load-address fault is counted when it is
+raised before ``halt_req`` rises, and from that cycle trailing reads are no longer checked.
+Because it is raised up to 2 cycles after its AR handshake or fill, a wrong trailing read
+whose later event falls in one of the two cycles before the rise may go uncounted. At most
+one fault per source is counted in a cycle.
 
 Leaky buckets
 ~~~~~~~~~~~~~
@@ -1170,9 +1174,12 @@ manager. A CTRL.MODE write whose access phase is that cycle takes effect one cyc
 the old mode governs the fault.
 
 A transient fault during a rollback is counted and starts nothing new, because the rollback
-already returns to the last verified state. A permanent one sets the safe state. When
-several sources report in one cycle, all are counted, the strongest action is taken, and
-the first-fault record takes the lowest source code.
+already returns to the last verified state. A permanent one sets the safe state. A rollback
+is under way from the cycle after the fault that starts it, which covers the cycles before
+``halt_req`` rises and any wait for the cores to lower ``halted``. Faults in consecutive
+cycles therefore start one rollback. When several sources report in one cycle, all are
+counted, the strongest action is taken, and the first-fault record takes the lowest source
+code.
 
 Safe state
 ~~~~~~~~~~
@@ -1188,7 +1195,8 @@ Rollback
 --------
 
 A transient fault in rollback mode starts a rollback. Cycle figures count from the cycle
-the fault reaches the fault manager (cycle D for a record fault).
+the fault reaches the fault manager. This is cycle D for a record fault, and for a
+load-address fault the cycle in which it is raised (see Faults).
 
 .. list-table::
    :header-rows: 1
