@@ -386,8 +386,8 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        alone closed, behind its register, and ignores the event hold, so the fence is open in
        the cycle after the read. The specification states that the read is matched in the
        first cycle it is presented and that the fence is open from the next cycle.
-     - ``unit_irq_replay_read_miss``, assertions ``a_fence_open_at_miss`` and
-       ``a_fence_open_after_miss``
+     - ``unit_irq_replay_read_miss``, top-level: ``test_replay_read_miss``, assertions
+       ``a_fence_open_at_miss`` and ``a_fence_open_after_miss``
      - passes
    * - DR-40
      - A lead read accepted in the cycle before a rollback halt was taken by the mux in that
