@@ -2241,7 +2241,10 @@ static void replay_end(int early, const char *why) {
   if (!m.replay) return;
   m.replay = 0;
   m.replay_end_at = m.cycle;
-  if (m.resync_req) m.resync_req_at = m.cycle;
+  /* A request that waited for the replay holds the lead's reads from the cycle after
+     STATUS.REPLAY falls, which the specification does not place against the end, so its
+     hold is not checked */
+  if (m.resync_req) m.resync_req_at = INT64_MAX / 2;
   m.retained_count = m.retained_next;
   for (int i = m.evt_count - 1; i >= 0; i--) {
     if (m.evt[i].lead_replay && !m.evt[i].lead_done) {
