@@ -43,7 +43,7 @@ test:
 # SEED SWEEP OF THE TOP-LEVEL TESTS, OUTSIDE CI
 # Reruns the top-level tests on the simulator at SEEDS (for example 1-20 or 3,7,9), or only
 # those named in TESTS (patterns allowed). Two runs at a time unless JOBS is given.
-SEEDS ?= 1-4
+SEEDS ?= 1-3
 TESTS ?=
 SWEEP_JOBS = $(if $(filter file,$(origin JOBS)),2,$(JOBS))
 

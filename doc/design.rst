@@ -699,7 +699,7 @@ The regression runs each top-level test at one seed. ``make sweep`` reruns the t
 tests on the simulator at other seeds and keeps every other plusarg of the test's line in
 ``dv/tests.list``. The sweep takes these variables:
 
-- ``SEEDS``, a list or ranges of seeds (``1-20`` or ``3,7,100-110``), 1-4 by default.
+- ``SEEDS``, a list or ranges of seeds (``1-20`` or ``3,7,100-110``), 1-3 by default.
 - ``TESTS``, names or patterns of tests (``'test_random_detect_*'``), all top-level tests by
   default.
 - ``JOBS``, the runs at a time, 2 by default.

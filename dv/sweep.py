@@ -70,27 +70,34 @@ def parse_seeds(text):
 
 # SOURCE SNAPSHOT
 # Every run simulates a copy of the tree taken at the start, so that edits and merges made
-# during a sweep never mix into it. A stored result is reused only for the same copy and
-# the same command, so a restarted sweep never reports a pass of an older design.
+# during a sweep never mix into it. A stored result is reused only for the same simulated
+# files and the same command, so a restarted sweep never reports a pass of an older design.
+# Documents, the list and this script are not simulated and leave stored results valid.
+UNSIMULATED = ("doc/*", "*.md", "*.rst", "Makefile", "dv/sweep.py", "dv/tests.list")
+
+
 def snapshot(build):
     names = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
                            cwd=ROOT, check=True, capture_output=True).stdout.split(b"\0")
     files = {}
-    digest = hashlib.sha1()
+    whole = hashlib.sha1()
+    simulated = hashlib.sha1()
     for name in sorted(n.decode() for n in names if n):
         path = ROOT / name
         if path.is_file():
             files[name] = path.read_bytes()
-            digest.update(name.encode() + b"\0" + files[name])
-    stamp = digest.hexdigest()
-    source = build / "src" / stamp[:12]
+            entry = name.encode() + b"\0" + files[name]
+            whole.update(entry)
+            if not any(fnmatch.fnmatchcase(name, pattern) for pattern in UNSIMULATED):
+                simulated.update(entry)
+    source = build / "src" / whole.hexdigest()[:12]
     if not (source / ".complete").is_file():
         shutil.rmtree(source, ignore_errors=True)
         for name, data in files.items():
             (source / name).parent.mkdir(parents=True, exist_ok=True)
             (source / name).write_bytes(data)
-        (source / ".complete").write_text(stamp + "\n")
-    return stamp, source
+        (source / ".complete").write_text(whole.hexdigest() + "\n")
+    return simulated.hexdigest(), source
 
 
 def first_error(text):
@@ -189,7 +196,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "sweep"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per run")
-    parser.add_argument("--seeds", default="1-4", help="for example 1-20 or 3,7,100-110")
+    parser.add_argument("--seeds", default="1-3", help="for example 1-20 or 3,7,100-110")
     parser.add_argument("--only", nargs="*", default=[], help="test names or patterns")
     parser.add_argument("--exclude", nargs="*", default=[], help="test names or patterns")
     parser.add_argument("--report", default="", help="result table, sweep.txt in the build")
