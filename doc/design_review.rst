@@ -489,4 +489,4 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        raise.
      - ``test_open_reads_fault_l8``, ``test_open_reads_fault_l256``, fault-manager proof
        (``p_rollback_pulse``, ``p_rollback_once``)
-     - passes, except that L = 256 still fails on trailing answers in the halt
+     - passes
