@@ -72,8 +72,10 @@ def parse_seeds(text):
 # Every run simulates a copy of the tree taken at the start, so that edits and merges made
 # during a sweep never mix into it. A stored result is reused only for the same simulated
 # files and the same command, so a restarted sweep never reports a pass of an older design.
-# Documents, the list and this script are not simulated and leave stored results valid.
-UNSIMULATED = ("doc/*", "*.md", "*.rst", "Makefile", "dv/sweep.py", "dv/tests.list")
+# Documents, the list, this script and Python's byte code are not simulated and leave stored
+# results valid.
+UNSIMULATED = ("doc/*", "*.md", "*.rst", "Makefile", "dv/sweep.py", "dv/tests.list",
+               "*__pycache__/*")
 
 
 def snapshot(build):
