@@ -298,6 +298,7 @@ static struct {
   uint32_t latency_reg;
   uint32_t irq_status;
   uint32_t irq_status_unsure; /* bits that may still be changing */
+  uint32_t irq_status_either; /* bits a write cleared near their set, either value until set */
   int64_t irq_status_unsure_until[5];
   uint32_t irq_enable;
   uint32_t bucket[NUM_SRC];
@@ -954,6 +955,7 @@ static void reg_check_read(uint32_t addr, uint32_t rdata) {
   if (addr == R_IRQ_STATUS) {
     for (int bit = 0; bit < 5; bit++)
       if (m.irq_status_unsure_until[bit] >= m.cycle) ok_bits |= 1u << bit;
+    ok_bits |= m.irq_status_either;
   }
   if (ok_bits != 0xFFFFFFFFu) {
     int slot = (int)(m.cycle % REG_HIST);
@@ -1013,10 +1015,15 @@ static void reg_write(uint32_t addr, uint32_t wdata, int slverr) {
     break;
   case R_IRQ_STATUS: {
     uint32_t clear = wdata & 0x1Fu;
-    /* A bit that hardware sets in this cycle stays set */
+    /* A bit that hardware sets in this cycle stays set. The model knows the set cycle only
+       within a window, so a clear inside it leaves either value until the next set. */
     for (int bit = 0; bit < 5; bit++)
-      if ((clear & (1u << bit)) && m.irq_status_unsure_until[bit] >= m.cycle) clear &= ~(1u << bit);
+      if ((clear & (1u << bit)) && m.irq_status_unsure_until[bit] >= m.cycle) {
+        clear &= ~(1u << bit);
+        m.irq_status_either |= 1u << bit;
+      }
     m.irq_status &= ~clear;
+    m.irq_status_either &= ~clear;
     if (clear & 0x1u) m.ff_valid = 0;
     if (clear & 0x4u) m.werr_valid = 0;
     break;
@@ -1173,6 +1180,7 @@ static void fault(int src, uint16_t seq, int slot, uint32_t diff, uint32_t pc, i
     m.ff_at = m.cycle;
   }
   m.irq_status |= 0x1u;
+  m.irq_status_either &= ~0x1u;
   if (m.irq_status_unsure_until[0] < tmax + 3) m.irq_status_unsure_until[0] = tmax + 3;
 
   if (m.safe) return;
@@ -1602,6 +1610,7 @@ static void release_b(int id, int resp) {
     m.last_werr_cycle = m.cycle;
     if (in_halt()) m.halt.werr_seen = 1;
     m.irq_status |= 0x4u;
+    m.irq_status_either &= ~0x4u;
     m.irq_status_unsure_until[2] = m.cycle + 2;
     if (!m.werr_valid) {
       m.werr_valid = 1;
@@ -2199,6 +2208,7 @@ static void end_halt(void) {
       m.latency = m.halt.new_latency;
     }
     m.irq_status |= 0x10u;
+    m.irq_status_either &= ~0x10u;
     m.irq_status_unsure_until[4] = m.cycle + 2;
     m.lq_head = m.lq_tail;
     m.load_records = m.lq_tail;
@@ -2216,6 +2226,7 @@ static void end_halt(void) {
   m.stat_rollback++;
   m.rollback_rising = 0;
   m.irq_status |= 0x8u;
+  m.irq_status_either &= ~0x8u;
   m.irq_status_unsure_until[3] = m.cycle + 2;
   m.stat_rbtime = (uint64_t)(m.cycle - m.halt.fault_at);
   if (m.cycle - m.halt.fault_at > m.rollback_max) m.rollback_max = m.cycle - m.halt.fault_at;
@@ -2288,6 +2299,10 @@ static void replay_record(const rec_t *r) {
       return;
     }
     if (is_nmi) m.replay_nmi_repeat = 1;
+
+    /* The record that completes one event can be S of the next */
+    ev = lead_replay_event();
+    if (ev && r->seq == ev->seq && ev->lead_u < 0) ev->lead_u = m.cycle;
   }
   if (r->kind == KIND_WFI && event_at(r->seq) < 0) {
     replay_end(r->seq != m.replay_end_seq, "WFI without a logged event");
@@ -3214,6 +3229,7 @@ void hlsc_ref_end(int64_t cycle) {
     /* A resync can never run again, so a pending request is dropped with the others */
     m.resync_req = 0;
     m.irq_status |= 0x2u;
+    m.irq_status_either &= ~0x2u;
     m.irq_status_unsure_until[1] = cycle + 2;
     stop_now();
     sb_discard_unverified();
@@ -3257,7 +3273,9 @@ void hlsc_ref_end(int64_t cycle) {
       m.fault_irq != m.prev_fault_irq_expected) {
     int unsure = 0;
     for (int bit = 0; bit < 5; bit++)
-      if ((m.irq_enable >> bit & 1) && m.irq_status_unsure_until[bit] >= cycle - 1) unsure = 1;
+      if ((m.irq_enable >> bit & 1) &&
+          (m.irq_status_unsure_until[bit] >= cycle - 1 || (m.irq_status_either >> bit & 1)))
+        unsure = 1;
     if (!unsure && cycle > 2)
       error(REF_CAT_REG, "fault_irq %d, IRQ_STATUS %02x and IRQ_ENABLE %02x", m.fault_irq,
             m.irq_status, m.irq_enable);
