@@ -302,6 +302,9 @@ static struct {
   int64_t irq_status_unsure_until[5];
   uint32_t irq_enable;
   uint32_t bucket[NUM_SRC];
+  uint32_t bucket_maybe[NUM_SRC]; /* faults in the bucket that the design may not have counted */
+  int64_t la_at[16];              /* references of the last load-address faults */
+  int la_count;
   uint32_t leak_count[NUM_SRC];
   int ff_valid;
   int ff_src;
@@ -936,6 +939,15 @@ static void reg_check_read(uint32_t addr, uint32_t rdata) {
             addr, rdata);
     return;
   }
+  if (addr >= R_BUCKET && addr < R_BUCKET + 4 * NUM_SRC &&
+      m.bucket_maybe[(addr - R_BUCKET) / 4] > 0) {
+    int src = (int)(addr - R_BUCKET) / 4;
+    uint32_t high = m.bucket[src];
+    uint32_t low = high > m.bucket_maybe[src] ? high - m.bucket_maybe[src] : 0;
+    if (rdata < low || rdata > high)
+      error(REF_CAT_REG, "read of 0x%03x gave %08x, expected %u to %u", addr, rdata, low, high);
+    return;
+  }
   window = reg_window(addr);
   if (window == 0) {
     uint32_t img[REG_WORDS];
@@ -1250,6 +1262,7 @@ static void leak_tick(void) {
     if (m.leak_count[s] >= m.leak[s]) {
       m.bucket[s]--;
       m.leak_count[s] = 0;
+      if (m.bucket_maybe[s] > m.bucket[s]) m.bucket_maybe[s] = m.bucket[s];
     }
   }
 }
@@ -1925,6 +1938,7 @@ static void trail_check_address(tread_t *t) {
   if (e->addr == t->addr && e->size == t->size && e->len == t->len) return;
   at = max64(t->accepted, e->filled_at);
   fault(SRC_LOADADDR, 0, 0, 0, t->addr, at, at + 2, at);
+  m.la_at[m.la_count++ % 16] = at;
 }
 
 static void trail_read_beat(int id, uint64_t data, int resp, int last) {
@@ -2045,6 +2059,14 @@ static void start_halt(void) {
   }
   m.halt.kind = kind;
   m.halt.rise = m.cycle;
+
+  /* A load-address fault raised in the two cycles before the rise may go uncounted */
+  for (int i = 0; i < 16 && i < m.la_count; i++) {
+    int64_t at = m.la_at[(m.la_count - 1 - i) % 16];
+    if (at >= m.cycle - 2 && m.bucket_maybe[SRC_LOADADDR] < m.bucket[SRC_LOADADDR])
+      m.bucket_maybe[SRC_LOADADDR]++;
+  }
+  m.la_count = 0;
   trace("halt rise kind %d lead_last %04x trail_last %04x", kind, m.lead_last_now, m.trail_last_now);
   m.halt.lead_close = m.lead_last_now;
   m.halt.trail_close = m.trail_last_now;
