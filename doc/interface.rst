@@ -623,7 +623,14 @@ A lead that follows the core contract presents a store's write at most four cycl
 the store retires, and the lead fence keeps a free entry for it, so at every legal latency
 the write is in the store buffer before its record is evaluated and no hold occurs. A hold
 therefore means a late lead write, and it lasts at most WR_TIMEOUT cycles before it
-becomes a lead-bus fault. A record behind a held store is evaluated when the hold ends.
+becomes a lead-bus fault. A record is first evaluated in cycle D - 1 when no older record
+is held. The count starts with that evaluation and takes every evaluation that still holds
+the record in a cycle in which the store buffer has a free entry. An evaluation sees a
+write from the second cycle after the write completes (the later of its AW handshake and
+its last W beat), because the store buffer captures the write in the next cycle and
+registers its check window. The fault is reported in the cycle after the WR_TIMEOUT-th
+counted evaluation, which is D + WR_TIMEOUT - 1 when the buffer has room throughout. A
+record behind a held store is evaluated when the hold ends.
 With the reset value of WR_TIMEOUT (6) a fault on such a record still shows at the ports
 by D + 8. A larger WR_TIMEOUT tolerates slower lead writes and delays detection behind a
 hold by the same amount.
