@@ -34,6 +34,7 @@ module hlsc_tb_core_monitor
   hlsc_tb_arch_state shadow = new();
 
   logic [SEQ_W-1:0] next_seq = '0;
+  logic [SEQ_W-1:0] last_before = '1;  // last record retired before this cycle
   longint unsigned  records = 0;
   longint unsigned  stores_retired = 0;
   longint unsigned  writes_done = 0;
@@ -301,6 +302,10 @@ module hlsc_tb_core_monitor
       if (reads.size() >= READS_LIMIT || reads.size() >= model.knobs.reads_max)
         tb_error($sformatf("%s: read of %h with %0d reads open", NAME, bus.m_araddr,
                            reads.size()));
+      if (SEQ_W'(next_seq + SEQ_W'(reads.size()) - last_before) > SEQ_W'(READS_AHEAD_LIMIT))
+        tb_error($sformatf("%s: read of %h for record %h, %0d after the last retired %h", NAME,
+                           bus.m_araddr, next_seq + SEQ_W'(reads.size()),
+                           SEQ_W'(next_seq + SEQ_W'(reads.size()) - last_before), last_before));
       reads.push_back('{addr: bus.m_araddr, size: bus.m_arsize, word: '0, error: 1'b0,
                         answered: 1'b0, moved: 1'b0});
     end
@@ -357,6 +362,7 @@ module hlsc_tb_core_monitor
       end
 
       fresh_stores = 0;
+      last_before  = next_seq - 1'b1;
       if (bus.cmt_valid == 2'b10) tb_error($sformatf("%s: slot 1 retired without slot 0", NAME));
       for (int slot = 0; slot < 2; slot++) begin
         hlsc_tb_commit_t rec;

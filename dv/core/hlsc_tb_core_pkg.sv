@@ -7,6 +7,7 @@ package hlsc_tb_core_pkg;
   localparam int unsigned SQ_DEPTH       = 4;   // post-commit store queue
   localparam int unsigned HALT_LAG_LIMIT = 15;  // a halt request stops retirement within 16 cycles
   localparam int unsigned READS_LIMIT    = 8;   // reads accepted and not yet retired
+  localparam int unsigned READS_AHEAD_LIMIT = 32;  // a load's record past the last retired one
 
   // PINS SEEN BY THE MODEL
   typedef struct packed {
