@@ -349,13 +349,32 @@
   endtask
 
   // TRAILING FENCE OF A RESYNC IN SPLIT MODE
-  // The resync is asked while the lead waits on a run of slow reads. The
-  // trailing fence must stay open until the lead has retired every accepted
-  // read, one cycle of fence reaction allowed, and close at trail_last then.
+  // The resync is asked while the lead waits on a run of slow reads. With the
+  // CTRL write's access phase in cycle a, s_lead_arready is low from a + 2 and
+  // the trailing fence is closed at trail_last from a + 3, both up to the
+  // halt. Before a + 3 the fence stays open. The resync must then complete
+  // without a fault.
+  int unsigned trail_fence_misses;
+  int unsigned lead_ready_misses;
+
+  task automatic watch_resync_closing(longint unsigned access);
+    forever begin
+      @(negedge clk);
+      #1;
+      if (hlsc_tb_top.lead_bus.halt_req) break;
+      if (tb_cycle >= access + 2 && hlsc_tb_top.lead_bus.m_arready) lead_ready_misses++;
+      if (tb_cycle < access + 3) begin
+        if (hlsc_tb_top.trail_bus.fence_en) trail_fence_misses++;
+      end else if (!hlsc_tb_top.trail_bus.fence_en ||
+                   hlsc_tb_top.trail_bus.fence_seq != trail_core.last_seq()) begin
+        trail_fence_misses++;
+      end
+    end
+  endtask
+
   task automatic test_split_resync_trail_fence();
     longint unsigned start_cycle;
-    int unsigned     early;
-    int unsigned     lead_open_before;
+    longint unsigned access;
     load_program(load_run_program(1500));
     lead_core.knobs.reads_max  = RUN_LOADS;
     trail_core.knobs.reads_max = RUN_LOADS;
@@ -371,25 +390,26 @@
     while (lead_core.open_reads() < 2 && tb_cycle < start_cycle + 5000) cycles(1);
     expect_that(!hlsc_tb_top.trail_bus.fence_en, "trailing fence closed in split mode");
     reg_write(REG_CTRL, 32'h10 | MODE_SPLIT);
+    access = longint'(model_count(N_LAST_CTRL_AT));
+    expect_that(tb_cycle <= access + 2,
+                $sformatf("CTRL written in cycle %0d, checks start in %0d", access, tb_cycle));
+    trail_fence_misses = 0;
+    lead_ready_misses  = 0;
+    watch_resync_closing(access);
+    expect_that(trail_fence_misses == 0,
+                $sformatf("trailing fence not as the resync asks in %0d cycles (CTRL written in %0d)",
+                          trail_fence_misses, access));
+    expect_that(lead_ready_misses == 0,
+                $sformatf("s_lead_arready high in %0d cycles of the drain", lead_ready_misses));
+    notes.push_back($sformatf("CTRL written in cycle %0d, halt request in %0d with %0d lead reads open",
+                              access, tb_cycle, lead_core.open_reads()));
 
-    // Two samples in a row with the lead's reads open and the fence closed
-    early            = 0;
-    lead_open_before = lead_core.open_reads();
-    start_cycle      = tb_cycle;
-    while (!hlsc_tb_top.trail_bus.halt_req && tb_cycle < start_cycle + 5000) begin
-      cycles(1);
-      if (hlsc_tb_top.trail_bus.fence_en && lead_core.open_reads() != 0 && lead_open_before != 0)
-        early++;
-      lead_open_before = lead_core.open_reads();
-    end
-    expect_that(early == 0,
-                $sformatf("trailing fence closed for %0d cycles while the lead still had accepted reads to retire",
-                          early));
     mem.read_latency_min = 2;
     mem.read_latency_max = 12;
     start_cycle = tb_cycle;
     while (hlsc_tb_top.trail_bus.halt_req && tb_cycle < start_cycle + 5000) cycles(1);
-    expect_that(!hlsc_tb_top.trail_bus.halt_req && !safe_state, "the resync did not complete");
+    expect_that(!hlsc_tb_top.trail_bus.halt_req && !safe_state && model_count(N_FAULTS) == 0,
+                "the resync did not complete without a fault");
     wait_lead_at_idle(200000);
     drain(64);
     read_status();
