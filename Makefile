@@ -11,9 +11,15 @@ ASAP7_F := syn/hlsc_asap7.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hlsc_top rtl/hlsc_waivers.vlt
 SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 
-.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab mutants coverage formal synth pnr model clean rollbacks
+.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab elab-rtl elab-asap7 mutants coverage formal synth pnr model clean rollbacks
 
-ci: lint test elab mutants coverage formal
+# The short steps, each a few single-threaded commands, run side by side, and the long ones
+# after them, each with every job.
+ci:
+	$(MAKE) -j$(JOBS) --output-sync=target lint-rtl lint-asap7 lint-chk elab-rtl elab-asap7 formal
+	$(MAKE) test
+	$(MAKE) mutants
+	$(MAKE) coverage
 
 # LINT
 lint: lint-rtl lint-asap7 lint-chk
@@ -37,7 +43,7 @@ test:
 # SEED SWEEP OF THE TOP-LEVEL TESTS, OUTSIDE CI
 # Reruns the top-level tests on the simulator at SEEDS (for example 1-20 or 3,7,9), or only
 # those named in TESTS (patterns allowed). Two runs at a time unless JOBS is given.
-SEEDS ?= 1-4
+SEEDS ?= 1-3
 TESTS ?=
 SWEEP_JOBS = $(if $(filter file,$(origin JOBS)),2,$(JOBS))
 
@@ -52,8 +58,12 @@ rollbacks:
 	  echo "$$lines" | sort -n -k3 | tail -n 1
 
 # ELABORATION FOR SYNTHESIS
-elab:
+elab: elab-rtl elab-asap7
+
+elab-rtl:
 	$(ELAB_RUN) -f $(RTL_F)
+
+elab-asap7:
 	$(ELAB_RUN) -f $(ASAP7_F) syn/asap7/fakeregfile_128x64.sv
 
 # MUTANTS (rows whose test exists)

@@ -328,7 +328,8 @@ core's RREADY. In the serve cycle the RAM is read at trail. In the next cycle ad
 size and length are compared with the RAM word, a mismatch raises the load-address fault
 directly from it, and the answer is queued. It leaves as ARLEN + 1 beats with the entry's
 data and response. Reads that wait during a rollback halt are answered OKAY with data 0 and
-are not checked. The RAM cannot read the word being filled, because a read needs trail to
+are not checked. Answers already queued are shown the same way from the halt on, except a
+beat that was shown and not taken, which keeps its value until it is taken. The RAM cannot read the word being filled, because a read needs trail to
 differ from fill.
 
 Retained reads. Sixteen flop entries keep each side-effecting lead read until the verified
@@ -427,7 +428,9 @@ lowers the bound to the number before it, so the fence never passes an event tha
 reached the log yet. The log entries at the match pointer are prefetched into a three-entry
 window, so the trailing side reads flops only. In the cycle before the halt requests rise
 (``halt_next`` from the recovery sequencer) the fence closes at ``trail_last`` and keeps that
-number until the requests fall, across the reload of the trace counters.
+number until the requests fall, across the reload of the trace counters. In split mode it
+also closes at ``trail_last`` from the cycle after ``drain`` rises, so the trailing core stops
+at the start of a resync and its forwarded reads finish while the lead's do.
 
 Replay. After a rollback mptr, rptr and tptr restart at head, and the lead records are
 matched against the kept events. A departure ends the replay early and is reported to the
@@ -525,7 +528,8 @@ leak in the same cycle cancel out. A fault is permanent when the bucket after it
 is at or above the threshold, and a halt timeout is always permanent. The decision is
 registered, one cycle after the report. Rollback mode asks for a rollback on a transient
 fault from any source except replay and write error, unless a rollback or the safe state is
-already running. Detect-only mode sets the safe state on any fault except a write error, and
+already running. A flag set by the request holds off the next one until the recovery
+sequencer shows busy, which is one cycle later or, with the cores still halted, later still. Detect-only mode sets the safe state on any fault except a write error, and
 the other modes on a permanent one. The first-fault record takes the lowest source code of
 the cycle and is kept until IRQ_STATUS.FAULT is cleared.
 
@@ -697,7 +701,7 @@ The regression runs each top-level test at one seed. ``make sweep`` reruns the t
 tests on the simulator at other seeds and keeps every other plusarg of the test's line in
 ``dv/tests.list``. The sweep takes these variables:
 
-- ``SEEDS``, a list or ranges of seeds (``1-20`` or ``3,7,100-110``), 1-4 by default.
+- ``SEEDS``, a list or ranges of seeds (``1-20`` or ``3,7,100-110``), 1-3 by default.
 - ``TESTS``, names or patterns of tests (``'test_random_detect_*'``), all top-level tests by
   default.
 - ``JOBS``, the runs at a time, 2 by default.

@@ -671,6 +671,9 @@ cycle c + 1.
    * - trailing, halt
      - 1
      - ``trail_last`` at the closing
+   * - trailing, split mode, resync
+     - 1
+     - ``trail_last``, from the cycle after ``s_lead_arready`` is held low
    * - trailing, split mode
      - 0
      - don't care
@@ -710,7 +713,8 @@ stops retiring, writes out its post-commit stores, waits for every response, and
 
 - In a rollback and in the safe state, every read of either core that is open or
   presented is answered locally with OKAY and data 0, in order, one beat a cycle, starting
-  no later than h + 2. Every write is accepted, answered OKAY and dropped. A dropped lead
+  no later than h + 2. A beat that is valid in cycle h - 1 and not taken keeps its value
+  until it is taken, and every later beat is a local answer. Every write is accepted, answered OKAY and dropped. A dropped lead
   write always belongs to an unverified store, because verification waits for the write.
   Trailing reads are not checked. Trailing transfers that split mode forwarded to the
   interconnect are the exception (see Split mode under Data ports).
@@ -1115,9 +1119,11 @@ Faults
      - 0, 0, 0
 
 Sources 0 to 4 are off in split mode. After the fault that starts a rollback, sources 0, 1
-and 3 are silent because verification stops. Load-address faults can still be counted
-until ``halt_req`` rises, after which trailing reads are no longer checked. At most one
-fault per source is counted in a cycle.
+and 3 are silent because verification stops. A load-address fault is counted when it is
+raised before ``halt_req`` rises, and from that cycle trailing reads are no longer checked.
+Because it is raised up to 2 cycles after its AR handshake or fill, a wrong trailing read
+whose later event falls in one of the two cycles before the rise may go uncounted. At most
+one fault per source is counted in a cycle.
 
 Leaky buckets
 ~~~~~~~~~~~~~
@@ -1168,9 +1174,12 @@ manager. A CTRL.MODE write whose access phase is that cycle takes effect one cyc
 the old mode governs the fault.
 
 A transient fault during a rollback is counted and starts nothing new, because the rollback
-already returns to the last verified state. A permanent one sets the safe state. When
-several sources report in one cycle, all are counted, the strongest action is taken, and
-the first-fault record takes the lowest source code.
+already returns to the last verified state. A permanent one sets the safe state. A rollback
+is under way from the cycle after the fault that starts it, which covers the cycles before
+``halt_req`` rises and any wait for the cores to lower ``halted``. Faults in consecutive
+cycles therefore start one rollback. When several sources report in one cycle, all are
+counted, the strongest action is taken, and the first-fault record takes the lowest source
+code.
 
 Safe state
 ~~~~~~~~~~
@@ -1186,7 +1195,8 @@ Rollback
 --------
 
 A transient fault in rollback mode starts a rollback. Cycle figures count from the cycle
-the fault reaches the fault manager (cycle D for a record fault).
+the fault reaches the fault manager. This is cycle D for a record fault, and for a
+load-address fault the cycle in which it is raised (see Faults).
 
 .. list-table::
    :header-rows: 1
@@ -1287,9 +1297,14 @@ A resync loads one state into both cores without a fault and drops nothing. It a
 pending mode change into or out of split mode and a new latency. It starts when CTRL.RESYNC
 is set and no rollback or replay is running:
 
-1. ``s_lead_arready`` is held low. Reads already accepted complete normally.
+1. ``s_lead_arready`` is held low from the second cycle after the access phase of the CTRL
+   write, or, for a request that waited for a rollback and its replay, from the cycle after
+   STATUS.REPLAY falls. Reads already accepted complete normally. In split mode the
+   trailing fence closes at ``trail_last`` from the next cycle. The trailing core then stops
+   early, and its forwarded reads can complete before the halt, which allows a core 64
+   cycles to stop.
 2. Once the lead has retired the load-class record of every accepted read, the lead fence
-   closes at ``lead_last``. In split mode the trailing fence closes at ``trail_last``.
+   closes at ``lead_last``.
 3. The subsystem waits until every retired lead store has been written and the store buffer
    is empty. In lockstep it also waits until the trailing core has retired up to
    ``lead_last`` and every record is verified.
