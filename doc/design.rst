@@ -708,8 +708,9 @@ tests on the simulator at other seeds and keeps every other plusarg of the test'
 
 A copy of the tree is taken when the sweep starts, so edits and merges made during a sweep
 do not reach it. Each run keeps its log in ``build/sweep/runs/<test>/seed<N>/``. A finished
-run is reused by a later sweep of the same copy with the same command, so an interrupted
-sweep picks up where it stopped. Lines that differ only in name and seed run once.
+run is reused by a later sweep with the same command and the same simulated files (documents
+and the list are not counted), so an interrupted sweep picks up where it stopped. A run that
+exceeded its limit is run again. Lines that differ only in name and seed run once.
 
 A run fails when it crashes, exceeds its wall-clock limit of 900 s or ends without the pass
 mark. Failures of tests marked known-failing are counted apart. ``build/sweep/sweep.txt``
