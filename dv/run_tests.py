@@ -170,12 +170,15 @@ class Schedule:
                 self.cond.wait()
 
 
-# Builds in the order to start them, largest first, each with its share of the cores
+# Builds in the order to start them, largest first, each with its share of the cores. A
+# quarter of the cores stays free of the largest build, so the other builds and the simulator
+# runs never wait for all of it.
 def build_plan(keys, cores):
     sizes = {key: source_size(key[0]) for key in keys}
     total = sum(sizes.values()) or 1
     ordered = sorted(keys, key=lambda key: -sizes[key])
-    return [(key, max(1, round(cores * sizes[key] / total))) for key in ordered]
+    most = max(1, cores - max(1, cores // 4))
+    return [(key, min(most, max(1, round(cores * sizes[key] / total)))) for key in ordered]
 
 
 def schedule(jobs, build, args, report):
