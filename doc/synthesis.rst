@@ -51,13 +51,13 @@ Synthesis does not time hold.
    * - Figure
      - Value
    * - Cells (registers)
-     - 159,275 (28,304)
+     - 158,558 (28,306)
    * - Area, cells and macros
-     - 31,848 um2
+     - 31,818 um2
    * - Register-file macros
      - 36
    * - Worst negative slack
-     - 0 ps (worst slack +171.7 ps)
+     - 0 ps (worst slack +117.1 ps)
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
@@ -81,89 +81,89 @@ pins. Paths that start in another unit are counted where they end.
      - Worst slack (ps)
      - Worst path
    * - ``u_trace_lead``
-     - 2,146
-     - 286.4
+     - 2,120
+     - 287.0
      - 0
-     - 963.2
-     - ``lead_cmt_valid`` to ``next_seq_q``
+     - 1091.5
+     - ``lead_cmt_insn`` to ``rec_q``
    * - ``u_trace_trail``
-     - 2,121
-     - 284.9
+     - 2,127
+     - 285.7
      - 0
-     - 932.6
+     - 960.4
      - ``trail_cmt_valid`` to ``next_seq_q``
    * - ``u_fifo_lead``
-     - 11,652
-     - 6,161.9
+     - 11,293
+     - 6,148.6
      - 16
-     - 171.7
-     - ``stage_count_q`` to ``stage_q``
+     - 496.3
+     - ``fetch_forward_q`` to ``count_q``
    * - ``u_fifo_trail``
-     - 11,537
-     - 6,151.4
+     - 11,434
+     - 6,150.1
      - 16
-     - 292.3
-     - lead FIFO ``stage_count_q`` to ``stage_q``
+     - 443.2
+     - lead FIFO ``fetch_forward_q`` to ``stage_q``
    * - ``u_compare``
-     - 2,846
-     - 409.4
+     - 2,883
+     - 411.6
      - 0
-     - 751.9
-     - lead FIFO ``stage_count_q`` to ``fault_info_q``
+     - 783.8
+     - lead FIFO ``fetch_forward_q`` to ``fault_info_q``
    * - ``u_store_buf``
-     - 89,673
-     - 12,006.1
+     - 89,397
+     - 11,984.1
      - 0
-     - 172.3
-     - lead FIFO ``stage_count_q`` to ``sb_full_q``
+     - 166.6
+     - lead FIFO ``fetch_forward_q`` to ``sb_full_q``
    * - ``u_lead_port``
-     - 7,971
-     - 1,097.0
+     - 7,966
+     - 1,094.8
      - 0
-     - 279.9
-     - ``m_axi_rid`` to ``u_rd.slot_data``
+     - 152.1
+     - ``s_lead_araddr`` to ``u_rd.slot_data``
    * - ``u_load_repl``
-     - 11,101
-     - 2,670.5
+     - 11,108
+     - 2,670.4
      - 4
-     - 209.5
-     - ``m_axi_rid`` to ``u_log.lq_idx_q``
+     - 172.4
+     - ``s_lead_araddr`` to ``u_log.lq_idx_q``
    * - ``u_axi_mux``
-     - 3,781
-     - 550.4
+     - 3,636
+     - 545.5
      - 0
-     - 510.1
-     - ``m_axi_rid`` to ``u_ar_skid.skid_q``
+     - 544.4
+     - ``s_lead_araddr`` to ``u_ar_skid.skid_q``
    * - ``u_irq_sync``
-     - 3,713
-     - 482.6
+     - 3,807
+     - 488.8
      - 0
-     - 349.0
-     - ``mptr_q`` to ``mptr_q``
+     - 155.9
+     - ``trail_cmt_valid`` to ``trail_fence_seq_q``
    * - ``u_checkpoint``
-     - 6,372
-     - 930.8
+     - 6,351
+     - 931.1
      - 0
-     - 1173.1
+     - 1137.2
      - register file ``mode_act_q`` to ``pc_q``
    * - ``u_recovery``
-     - 1,223
-     - 149.7
+     - 1,202
+     - 148.8
      - 0
-     - 290.8
-     - interrupt synchronizer ``mptr_q`` to ``fence_seq_q``
+     - 167.8
+     - lead trace ``rec_q`` to ``fence_seq_q``
    * - ``u_fault_mgr``
-     - 1,860
-     - 216.2
+     - 1,916
+     - 218.5
      - 0
-     - 985.1
+     - 1088.4
      - ``apb_paddr`` to ``ff_q``
    * - ``u_regs``
-     - 3,275
-     - 450.7
+     - 3,307
+     - 452.3
      - 0
-     - 787.6
-     - ``m_axi_rid`` to ``stat_stall_q``
+     - 647.3
+     - ``s_lead_araddr`` to ``stat_stall_q``
 
 Paths fixed
 -----------
@@ -182,9 +182,15 @@ Paths that miss
 None. The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths
 from the replay match pointer through the log walk to the trailing outputs. The log entries
 at the match pointer are now prefetched into a three-entry window register, so the trailing
-side reads flops only, and it now meets the clock with 349.0 ps to spare. The closest path
-is in the lead record FIFO, from its stage count to its stage registers, at 171.7 ps. The
-store buffer's full flag, fed by the same stage count, follows at 172.3 ps.
+side reads flops only, and it now meets the clock with 155.9 ps to spare. The closest path
+of the whole design runs from port to port without a register, from ``s_lead_araddr``, which
+enters the lead port, to ``s_trail_arready``, which the load replicator drives, at 117.1 ps.
+The lead port's read slot data follows at 152.1 ps, from the same address input.
+
+Synthesis also estimates the layout of the whole design (wires, clock tree and port
+buffers). By that estimate the path from ``lead_cmt_valid`` to ``s_trail_arready`` keeps
+7.5 ps. The unit-by-unit layout below times such paths only against the port budgets, so
+this is the path to watch when the design is laid out whole.
 
 Gate-level simulation
 ---------------------
@@ -239,17 +245,17 @@ The other outputs carry payload (read data, state-load index and data, IDs, addr
 lengths, responses, ``wlast`` and ``rlast``). Those with a reset value are checked against it
 in reset, and after reset they may be unknown.
 
-.. list-table:: Results of ``make gls`` on the netlist of 159,275 cells
+.. list-table:: Results of ``make gls`` on the netlist of 158,558 cells
    :header-rows: 1
 
    * - Run
      - Result
    * - ``test_smoke_detect``, seed 1
-     - Passed. 18,537 cycles, 6,467 records verified, 1,029 stores released, no fault.
+     - Passed. 18,921 cycles, 6,490 records verified, 1,029 stores released, no fault.
    * - ``test_rollback_time``, seed 31
-     - Passed. 39,736 cycles, 6 faults injected, 6 rollbacks with state loads.
+     - Passed. 41,092 cycles, 6 faults injected, 6 rollbacks with state loads.
    * - ``test_regs``, seed 16
-     - Passed. 10,138 cycles, register reads and writes over APB.
+     - Passed. 10,266 cycles, register reads and writes over APB.
    * - Reset check, ``rst_n`` low for one rising edge
      - Passed, no output unknown.
    * - Reset check, eight rising edges
@@ -287,7 +293,7 @@ an undecided proof, a refused input or a missing netlist fails the target.
   the configuration that the top gives it, with a budget of 7,200 s.
 - ``make equiv-routed-<module>`` and ``make equiv-synth-<module>`` run one unit.
 
-.. list-table:: Units synthesized alone, measured by ``make equiv-synth``
+.. list-table:: Units synthesized alone, measured by ``make equiv-synth-<unit>``
    :header-rows: 1
 
    * - Unit
@@ -319,32 +325,32 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 12
      - proved
    * - ``hlsc_lead_port``
-     - 7,840
-     - 1,745, 1,714
+     - 7,869
+     - 1,744, 1,713
      - 400
      - 0
-     - 21
+     - 9
      - proved
    * - ``hlsc_load_repl``
-     - 10,898
-     - 2,736, 2,736
+     - 10,910
+     - 2,738, 2,738
      - 434
      - 584
-     - 19
+     - 9
      - proved
    * - ``hlsc_axi_mux``
-     - 3,611
+     - 3,658
      - 1,038, 1,036
      - 356
      - 0
-     - 8
+     - 4
      - proved
    * - ``hlsc_irq_sync``
-     - 3,831
+     - 3,840
      - 414, 414
      - 72
      - 0
-     - 24
+     - 8
      - proved
    * - ``hlsc_checkpoint``
      - 6,129
@@ -354,18 +360,18 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 19
      - proved
    * - ``hlsc_recovery``
-     - 1,130
+     - 1,141
      - 226, 214
      - 296
      - 0
-     - 9
+     - 3
      - proved
    * - ``hlsc_fault_mgr``
-     - 1,834
-     - 238, 238
+     - 1,836
+     - 239, 239
      - 126
      - 0
-     - 9
+     - 4
      - proved
    * - ``hlsc_regs``
      - 3,227
@@ -383,7 +389,10 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - proved
 
 Times are wall-clock times on a shared machine, with two threads for each proof. The
-register counts differ where synthesis merged registers or found them constant. The store
+register counts differ where synthesis merged registers or found them constant. The rows of
+the lead port, the load replicator, the interconnect mux, the interrupt synchronizer, the
+recovery unit and the fault manager were measured on the current RTL. The other rows are from
+an earlier run, and their units' synthesized sources have not changed since. The store
 buffer at its full size of 176 entries (89,673 cells, 13,959 and 13,945 registers) also
 proved, in 74 s and 1.8 GB, with ``make equiv-synth-hlsc_store_buf
 PNR_PARAMS_hlsc_store_buf=``.
@@ -394,10 +403,12 @@ The run was on the RTL of the units table above, on a machine shared with other 
 An earlier run, on the revision before the configuration carried the next cycle's mode, took
 2,046 s.
 
-``make equiv`` proved all twelve routed netlists of the layout table equal to the current
-RTL, with the register files of the record FIFO (2,336 pins) and of the load replicator (584
-pins) compared at their pins. The table above gives the times of an earlier run on the
-previous layouts.
+The routed netlists of the six units that were laid out again (see Layout) were proved equal
+to the current RTL with ``make equiv-routed-<unit>``, and ``syn/equiv_summary.sh`` on the six
+reported all proved, the load replicator with its register files compared at their 584 pins.
+Each proof took 6 s to 41 s. The other six routed netlists were proved by an earlier
+``make equiv`` on the same synthesized sources, the record FIFO with 2,336 register-file pins.
+``make equiv`` over all twelve was not run again.
 
 Layout
 ------
@@ -428,7 +439,7 @@ maximum delay, every net of two or more pins has wires, the router reports no vi
 and the setup and hold slacks at both corners are zero or more. The report script fails on
 any miss, on a missing report and on a figure that it cannot read.
 
-.. list-table:: Layout of each unit, measured by ``make pnr``
+.. list-table:: Layout of each unit, measured by ``make pnr-<unit>``
    :header-rows: 1
 
    * - Unit
@@ -472,44 +483,44 @@ any miss, on a missing report and on a figure that it cannot read.
      - 6,476 (0)
      - 0
    * - ``hlsc_lead_port``
-     - 7,840
-     - 9,744
-     - 1,245.0
-     - 227.7
-     - 32.3
-     - 705.5
-     - 7.9
-     - 10,396 (0)
+     - 7,869
+     - 9,803
+     - 1,248.3
+     - 216.0
+     - 34.0
+     - 700.2
+     - 8.4
+     - 10,452 (0)
      - 0
    * - ``hlsc_load_repl``
-     - 10,898
-     - 15,633
-     - 3,086.7
-     - 177.4
-     - 40.0
-     - 695.1
-     - 14.3
-     - 16,299 (0)
+     - 10,910
+     - 15,528
+     - 3,071.5
+     - 424.7
+     - 52.3
+     - 791.5
+     - 13.8
+     - 16,194 (0)
      - 0
    * - ``hlsc_axi_mux``
-     - 3,611
-     - 5,025
-     - 655.0
-     - 806.7
-     - 16.4
-     - 971.5
-     - 9.9
-     - 5,459 (0)
+     - 3,658
+     - 5,169
+     - 664.6
+     - 727.3
+     - 23.5
+     - 931.2
+     - 12.1
+     - 5,603 (0)
      - 0
    * - ``hlsc_irq_sync``
-     - 3,831
-     - 4,298
-     - 528.1
-     - 119.4
-     - 32.4
-     - 638.3
-     - 10.1
-     - 4,529 (0)
+     - 3,840
+     - 4,331
+     - 534.8
+     - 151.5
+     - 21.7
+     - 661.7
+     - 9.5
+     - 4,567 (0)
      - 0
    * - ``hlsc_checkpoint``
      - 6,129
@@ -522,24 +533,24 @@ any miss, on a missing report and on a figure that it cannot read.
      - 8,465 (0)
      - 0
    * - ``hlsc_recovery``
-     - 1,130
-     - 1,608
-     - 176.4
-     - 726.8
-     - 14.9
-     - 946.1
-     - 16.0
-     - 1,807 (0)
+     - 1,141
+     - 1,660
+     - 181.2
+     - 342.7
+     - 20.7
+     - 755.6
+     - 16.1
+     - 1,859 (0)
      - 0
    * - ``hlsc_fault_mgr``
-     - 1,834
-     - 2,387
-     - 254.0
-     - 899.6
-     - 25.2
-     - 1503.7
-     - 19.7
-     - 2,737 (0)
+     - 1,836
+     - 2,396
+     - 254.4
+     - 871.1
+     - 21.7
+     - 1493.3
+     - 16.4
+     - 2,746 (0)
      - 0
    * - ``hlsc_regs``
      - 3,227
@@ -564,12 +575,17 @@ any miss, on a missing report and on a figure that it cannot read.
 
 Cells after layout include the port, hold and clock-tree buffers, and leave out fillers and
 taps. Slacks are worst slacks, and the total negative slack is 0 ps in every routed unit.
-The closest paths are setup at WC in the interrupt synchronizer (119.4 ps) and hold at BC
+The closest paths are setup at WC in the interrupt synchronizer (151.5 ps) and hold at BC
 in the store buffer (5.4 ps).
 
-The table comes from ``make pnr-<unit>`` runs of every unit on the current RTL, which are the
-targets that ``make pnr`` runs, followed by ``syn/layout/report.py`` on all twelve, which
-reported every unit met.
+Every row comes from ``make pnr-<unit>``, the target that ``make pnr`` runs for each unit,
+and ``syn/layout/report.py``. The six units whose synthesized sources changed since the
+previous layout (the lead port, the load replicator, the interconnect mux, the interrupt
+synchronizer, the recovery unit and the fault manager) were laid out again on the current
+RTL, two at a time with ``PNR_CORES=2``, in 3 to 9 minutes each. ``report.py`` on the six
+reported every one met. ``syn/changed_units.py`` lists the units whose code, or the package
+items that they use, differ from a given revision, and it found no change in the other six,
+whose rows are from the previous runs. ``make pnr`` over all twelve was not run again.
 
 Register files
 ~~~~~~~~~~~~~~
