@@ -228,6 +228,8 @@ def main():
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--sim", default="")
     args = parser.parse_args()
+    if args.jobs < 1:
+        parser.error("--jobs must be 1 or more")
 
     build = pathlib.Path(args.build).resolve()
     tests = read_list(pathlib.Path(args.list))
