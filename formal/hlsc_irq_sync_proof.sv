@@ -17,7 +17,7 @@ module hlsc_irq_sync_proof
 
   localparam int unsigned DEPTH = 4;  // log entries
   localparam int unsigned NUM_W = 4;  // counts up to the depth and the appends of a cycle
-  localparam int unsigned LOG_MAX = DEPTH - 2;  // the level that masks the lines
+  localparam int unsigned LOG_MAX = DEPTH - 1;  // one above the level that masks the lines
 
   typedef logic [NUM_W-1:0] num_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -142,8 +142,7 @@ module hlsc_irq_sync_proof
       lead_legal[0] = lead_legal[0] && lead_count == 2'd0;
     if (lead_kind[0] == DRAW_WFI && !(lead_irq != '0 || lead_nmi)) lead_legal[1] = 1'b0;
 
-    // A trap clears the interrupt enable, so the handler's first record is no trap. One
-    // event-creating record a cycle at most.
+    // A trap clears the interrupt enable, so the handler's first record is no trap
     if (trapped_q && lead_kind[0] inside {DRAW_IRQ, DRAW_NMI}) lead_legal[0] = 1'b0;
     if (lead_kind[0] inside {DRAW_IRQ, DRAW_NMI} && lead_kind[1] inside {DRAW_IRQ, DRAW_NMI}) begin
       lead_legal[1] = 1'b0;
@@ -258,7 +257,6 @@ module hlsc_irq_sync_proof
     if (!started_q) assume (!rst_n);
     assume (!lead_valid[0] || lead_legal[0]);
     assume (!lead_valid[1] || lead_legal[1]);
-    assume (lead_events <= 2'd1);
     assume (lead_count != 2'd3 && trail_count != 2'd3 && verify_count != 2'd3);
     assume (!lead_valid[0] || !lead_fence_en || seq_at_or_before(
         lead_recs[0].seq, lead_fence_seq_q
@@ -365,6 +363,7 @@ module hlsc_irq_sync_proof
       c_high : cover (occupancy == ptr_t'(LOG_MAX));
       c_lead_held : cover (lead_fence_en_q && asleep_q && lead_count == 2'd0 && lead_irq != '0);
       c_wrapped_twice : cover (high_seen_q && head_wraps_q == 2'd2);
+      c_two_events : cover (lead_events == 2'd2);
     end
   end
 

@@ -17,8 +17,10 @@ module hlsc_irq_sync_replay_proof
 );
 
   localparam int unsigned DEPTH = 4;  // log entries
+  localparam int unsigned LOG_MAX = DEPTH - 1;  // one above the level that masks the lines
 
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [$clog2(DEPTH):0] ptr_t;
 
   // Recovery phases
   typedef enum logic [2:0] {
@@ -182,8 +184,7 @@ module hlsc_irq_sync_replay_proof
       lead_legal[0] = lead_legal[0] && lead_count == 2'd0;
     if (lead_kind[0] == DRAW_WFI && !(lead_irq != '0 || lead_nmi)) lead_legal[1] = 1'b0;
 
-    // A trap clears the interrupt enable, so the handler's first record is no trap. One
-    // event-creating record a cycle at most.
+    // A trap clears the interrupt enable, so the handler's first record is no trap
     if (trapped_q && lead_kind[0] inside {DRAW_IRQ, DRAW_NMI}) lead_legal[0] = 1'b0;
     if (lead_kind[0] inside {DRAW_IRQ, DRAW_NMI} && lead_kind[1] inside {DRAW_IRQ, DRAW_NMI}) begin
       lead_legal[1] = 1'b0;
@@ -306,7 +307,6 @@ module hlsc_irq_sync_replay_proof
     if (!started_q) assume (!rst_n);
     assume (!lead_valid[0] || lead_legal[0]);
     assume (!lead_valid[1] || lead_legal[1]);
-    assume (lead_events <= 2'd1);
     assume (lead_count != 2'd3 && trail_count != 2'd3 && verify_count != 2'd3);
     assume (cores_run || (lead_count == '0 && trail_count == '0));
     assume ((cores_run && !rcv.halt_next) || verify_count == '0);
@@ -361,9 +361,14 @@ module hlsc_irq_sync_replay_proof
       (lead_valid[1] && lead_recs[1].seq == event_q.seq + 1'b1);
 
   // PROPERTIES
+  ptr_t occupancy;
+
+  assign occupancy = dut.tail_q - dut.head_q;
+
   always_comb begin
     if (started_q && rst_n) begin
       p_no_overflow : assert (!dut.overflow);
+      p_occupancy : assert (occupancy <= ptr_t'(LOG_MAX));
       p_lead_held :
       assert (!due || (lead_fence_en_q && (seq_at_or_before(lead_fence_seq_q, event_q.seq) ||
               (lead_fence_seq_q == event_q.seq + 1'b1 && lead_last_q == event_q.seq &&
@@ -392,6 +397,8 @@ module hlsc_irq_sync_replay_proof
       c_lead_nmi_delivered : cover (due && retires_next && event_q.kind == EVT_NMI);
       c_lead_wake_delivered : cover (due && retires_next && event_q.kind == EVT_WAKE);
       c_second_delivered : cover (due && retires_next && opened_q != '0);
+      c_two_events : cover (lead_events == 2'd2);
+      c_high_rolled : cover (rolled_q && occupancy == ptr_t'(LOG_MAX));
     end
   end
 

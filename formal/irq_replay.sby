@@ -1,12 +1,18 @@
 [tasks]
 replay
 replay_cover
+replay_log
+replay_fill
 
 [options]
 replay: mode bmc
 replay: depth 16
 replay_cover: mode cover
 replay_cover: depth 16
+replay_log: mode bmc
+replay_log: depth 22
+replay_fill: mode cover
+replay_fill: depth 22
 timeout 600
 
 [engines]
@@ -20,6 +26,12 @@ prep -flatten -top hlsc_irq_sync_replay_proof
 memory_map
 setundef -init -zero
 opt -full
+# The occupancy bound and the highest occupancy after the rollback get tasks of their own,
+# which run deeper than the delivery check
+replay: chformal -assert -remove n:p_occupancy
+replay_log: chformal -assert -remove t:$check n:p_no_overflow n:p_occupancy %u %d
+replay_cover: chformal -cover -remove n:c_high_rolled
+replay_fill: chformal -cover -remove t:$check n:c_high_rolled %d
 
 [files]
 ../rtl/hlsc_pkg.sv

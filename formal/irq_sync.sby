@@ -35,9 +35,9 @@ prep -flatten -top hlsc_irq_sync_proof
 memory_map
 setundef -init -zero
 opt -full
-# The log task checks that the log never overflows and never holds more entries than the
-# level that masks the lines. The delivery task takes the first as given, so that a dropped
-# event does not hide how the others are delivered.
+# The log task checks that the log never overflows and never holds more than one entry
+# above the level that masks the lines. The delivery task takes the first as given, so that
+# a dropped event does not hide how the others are delivered.
 log: chformal -assert -remove t:$check n:p_no_overflow n:p_occupancy %u %d
 deliver: chformal -assert -remove n:p_occupancy
 deliver: chformal -assert2assume n:p_no_overflow
