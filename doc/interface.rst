@@ -818,10 +818,13 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
   the cycle of record S + 1. Its NMI bit is set when ``lead_nmi`` was high in any of those
   cycles.
 
-An entry leaves the log when lead record S + 1 is verified. From reset to the first halt
-the log never holds more than 6 entries. The lines are masked from 6 entries on, and because
-the lead fence holds the lead for a cycle after each record that logs an event, no event
-arrives after the mask. After a rollback the log can hold one more entry. LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or not its NMI bit is set.
+An entry leaves the log when lead record S + 1 is verified. The log never holds more than
+7 entries, also after a rollback, and never overflows. The lines are masked from 6 entries
+on, but a lead at 5 entries can still log two events in one cycle, the wake event of the
+record after its WFI and the event of an IRQ or NMI trap record in slot 1. The lead fence
+then holds the lead for a cycle and the mask has taken effect, so no event follows.
+LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or
+not its NMI bit is set.
 
 A wake event with the NMI bit comes from a lead in its NMI handler that executes WFI while
 a second NMI is pending. The pending NMI wakes the lead, which takes no trap until its
