@@ -397,11 +397,10 @@ buffer at its full size of 176 entries (89,673 cells, 13,959 and 13,945 register
 proved, in 74 s and 1.8 GB, with ``make equiv-synth-hlsc_store_buf
 PNR_PARAMS_hlsc_store_buf=``.
 
-``make equiv-top`` proved the whole netlist of 159,275 cells equal to the RTL in 2,973 s and
-2.1 GB, with 606 outputs, 28,422 and 28,304 registers, and 36 macros (5,256 pins) compared.
-The run was on the RTL of the units table above, on a machine shared with other heavy jobs.
-An earlier run, on the revision before the configuration carried the next cycle's mode, took
-2,046 s.
+``make equiv-top`` proved the whole netlist of 158,558 cells equal to the current RTL in
+1,259 s and 1.9 GB, with 606 outputs, 28,424 and 28,306 registers, and 36 macros (5,256 pins)
+compared. The run was on a machine shared with other heavy jobs, and an earlier run on the
+previous RTL took 2,973 s there.
 
 The routed netlists of the six units that were laid out again (see Layout) were proved equal
 to the current RTL with ``make equiv-routed-<unit>``, and ``syn/equiv_summary.sh`` on the six
