@@ -398,7 +398,8 @@ line or the NMI keeps them, and with the log nearly full the synchronizer raises
 ``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer holds the lead at its
 last record until verification frees entries. The same request is raised for one cycle
 after every lead record that logs an event (``event_hold``, from the records on the lead
-commit port), so event records are at least two cycles apart.
+commit port), so two lead cycles that log events are at least two cycles apart. One cycle
+can still log two events, a wake record in slot 0 followed by a trap in slot 1.
 
 Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
 (leaves at verification), tptr (next for the trailing core), mptr (next to match in a
@@ -417,8 +418,12 @@ the fence opens to exactly S + 1 in the same cycle, which the core may use becau
 record S + 1 reaches the core's ``trace_in`` the line drops and the fence follows the lead
 again, or opens for the next event at once when the core already stands at it. The
 trailing core only gets events that the lead has passed. It needs two cycles for each
-event, and the lead's event records are at least two cycles apart, so it can lag by L - 2
-cycles at every event without missing its cut-off.
+event, and the lead's event cycles are at least two cycles apart, so the lag stays constant
+from one event to the next. The slack at S is L - 3 cycles, as the specification states.
+The argument does not cover two events logged in one lead cycle, which take the trailing
+core three cycles. A loop that logs such a pair in every iteration (a WFI with the
+interrupts disabled, then an enable, under a line that is taken again at once) has not
+been analysed or tested for its cut-off.
 
 Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
 a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence

@@ -339,7 +339,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        record instead, so each WFI window adds its one entry only when there is room.
      - ``unit_irq_sync_wfi_chain``, formal event-log check, ``log`` task (its lead obeys
        the lead fence)
-     - passes (formal check bounded at depth 18)
+     - passes (formal check bounded at depth 24)
    * - DR-36
      - An NMI handler idles in a two-record loop (WFI, then a jump back) while a second NMI
        is pending, or any loop does so with a line pending and mstatus.MIE clear. Each WFI
