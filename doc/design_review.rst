@@ -458,10 +458,11 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        twice.
      - medium, device read twice
      - The core rules bound a load's record to at most 32 past the core's last retired
-       record, so every kept read is matched before E + 64. Both core models present a load
-       only for their next record.
-     - core-model monitor check (requested)
-     - open
+       record, so every kept read is matched before E + 64. Both core models keep to it,
+       with at most 8 loads read ahead.
+     - core-model monitor check of the bound in every top-level test,
+       ``test_open_reads_l8``, ``test_open_reads_l256``
+     - passes
    * - DR-46
      - The cut-off paragraph gave the trailing core the L - 2 cycles of slack of normal
        operation at an event too, but then required it to retire S no more than L - 2 cycles

@@ -56,6 +56,7 @@ and on a transient mismatch returns both cores to the last verified state.
 | `make coverage` | Line, branch and cover-point coverage under Verilator |
 | `make formal` | The SymbiYosys proofs in `formal/` |
 | `make rollbacks` | The longest rollback of the last `make test`, with its phases |
+| `make sweep` | Every top-level test under the simulator at other seeds (`SEEDS`, default 1 to 3), outside CI |
 | `make model` | The Murphi protocol models (needs the Debian package rumur), outside CI |
 | `make synth` | Synthesis of the whole design for ASAP7 at the slow corner, 3.0 ns, outside CI |
 | `make pnr` | Synthesis and layout of each unit at both corners, with the sign-off table, outside CI |
