@@ -28,7 +28,7 @@ class Test:
         self.known_failing = known_failing
 
 
-def read_list(path):
+def read_list(path, test_type=Test):
     tests = []
     for raw in path.read_text().splitlines():
         line = raw.split("#", 1)[0].strip()
@@ -40,7 +40,7 @@ def read_list(path):
             fields = fields[1:]
         if len(fields) < 5:
             sys.exit(f"{path}: malformed line: {raw}")
-        tests.append(Test(fields, known_failing))
+        tests.append(test_type(fields, known_failing))
     return tests
 
 

@@ -15,6 +15,9 @@ import subprocess
 import sys
 import time
 
+sys.dont_write_bytecode = True
+from run_tests import read_list  # noqa: E402
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_MARK = "TEST PASSED"
 SIM = "sim"
@@ -37,22 +40,6 @@ class Test:
     def plusargs_at(self, seed):
         return [SEED_ARG + str(seed) if arg.startswith(SEED_ARG) else arg
                 for arg in self.plusargs]
-
-
-def read_list(path):
-    tests = []
-    for raw in path.read_text().splitlines():
-        line = raw.split("#", 1)[0].strip()
-        if not line:
-            continue
-        fields = line.split()
-        known_failing = fields[0] == "known-failing"
-        if known_failing:
-            fields = fields[1:]
-        if len(fields) < 5:
-            sys.exit(f"{path}: malformed line: {raw}")
-        tests.append(Test(fields, known_failing))
-    return tests
 
 
 def parse_seeds(text):
@@ -212,7 +199,7 @@ def main():
     commit = subprocess.run(["git", "describe", "--always", "--dirty"], cwd=ROOT, check=True,
                             capture_output=True, text=True).stdout.strip()
     test_list = pathlib.Path(args.list) if args.list else source / "dv" / "tests.list"
-    tests = [t for t in read_list(test_list) if SIM in t.sims]
+    tests = [t for t in read_list(test_list, Test) if SIM in t.sims]
     tests = [t for t in tests if t.seeded()]
     for pattern in args.only:
         if not any(fnmatch.fnmatchcase(t.name, pattern) for t in tests):
