@@ -43,5 +43,6 @@ replay_fill: chformal -cover -remove t:$check n:c_high_rolled %d
 ../rtl/hlsc_ctl_if.sv
 ../rtl/hlsc_sync.sv
 ../rtl/hlsc_irq_sync.sv
+hlsc_irq_sync_env.svh
 hlsc_irq_sync_replay_proof.sv
 

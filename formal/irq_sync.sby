@@ -57,4 +57,5 @@ wrap: chformal -cover -remove t:$check n:c_wrapped_twice %d
 ../rtl/hlsc_ctl_if.sv
 ../rtl/hlsc_sync.sv
 ../rtl/hlsc_irq_sync.sv
+hlsc_irq_sync_env.svh
 hlsc_irq_sync_proof.sv
