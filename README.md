@@ -63,7 +63,7 @@ and on a transient mismatch returns both cores to the last verified state.
 | `make equiv`, `make equiv-synth`, `make equiv-top` | Equivalence of the routed unit netlists, of the units synthesized alone, and of the whole synthesized design, outside CI |
 | `make gls` | Three top-level tests and the reset check from an unknown state on the synthesized netlist, outside CI |
 
-`.ci/run` installs what it needs and runs `make ci`, which took 39 minutes on 8 cores. The
+`.ci/run` installs what it needs and runs `make ci`, which took 44 minutes on 8 cores. The
 tools behind each step, and their versions, are listed in `tools/README.rst`.
 
 Layout: `rtl/` (units, interfaces, package, file lists, checkers in `rtl/chk/`), `syn/`
@@ -85,94 +85,99 @@ are the customer's.
 | Lead stall, same load, bursty store placement | none | 0.000% | `make test` (`test_throughput_l256_bursty`) |
 | Lead stall, same load, 48-cycle write round trip | 1% | 0.000% | `make test` (`test_write_roundtrip_48`) |
 | Detection, cycles after the compare deadline | 8 | 1 | `make test` (`test_detect_latency`) |
-| Rollback, mismatch to both cores running | 150 | 42 at worst (both cores 15 cycles to halt, L = 256, 163 of 176 store entries, an event pending), 43 by the worst-case sum within the core contract | `make test` (`test_rollback_worst`), `make rollbacks` |
-| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +171.7 ps | `make synth` |
-| Cells, area, register-file macros | none | 159,275, 31,848 um2, 36 | `make synth` |
-| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met, no router violation; worst setup +119.4 ps (interrupt synchronizer, slow corner), worst hold +5.4 ps (store buffer, fast corner) | `make pnr` |
-| Routed netlists equal to their RTL | every unit | 12 of 12 routed unit netlists proved, register files compared at their pins | `make equiv` |
-| Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state pass | `make gls` |
-| Line and branch coverage of the RTL | 90% | 99.6% lines, 98.1% branches, 63 of 63 cover points of the test plan | `make coverage` |
+| Rollback, mismatch to both cores running | 150 | 41 at worst with cores that halt within the core contract's 16 cycles (15 cycles to halt, L = 256, 159 to 161 of 176 store entries, an event pending), 43 by the worst-case sum; 89 in a test whose cores hold RREADY low for 60 cycles of the halt | `make test` (`test_rollback_worst`), `make rollbacks` |
+| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +117.1 ps | `make synth` |
+| Cells, area, register-file macros | none | 158,558, 31,818 um2, 36 | `make synth` |
+| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met, no router violation; worst setup +151.5 ps (interrupt synchronizer, slow corner), worst hold +5.4 ps (store buffer, fast corner). The six units that the last RTL changes touched were laid out on the final RTL, and the sources of the other six are unchanged since their last layout | `make pnr-<unit>` (`make pnr` runs all twelve) |
+| Routed netlists equal to their RTL | every unit | 12 of 12 proved, register files compared at their pins; six on the final RTL, six unchanged since their last proof | `make equiv-routed-<unit>` (`make equiv` runs all twelve) |
+| Whole synthesized netlist equal to the RTL | pass | proved (1,259 s, 1.9 GB) | `make equiv-top` |
+| Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state pass on the 158,558-cell netlist | `make gls` |
+| Line and branch coverage of the RTL | 90% | 99.7% lines, 98.3% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
-| Formal proofs | every task | 14 of 15 tasks pass: store buffer (5 entries), record FIFO (4 RAM words) and load queue (4 entries) proved by k-induction, recovery (rollback within 43 cycles) and fault manager proved unbounded, event-log overflow bounded at 18 cycles through a double pointer wrap, delivery at 9; the full-log cover fails (known failing) | `make formal` |
+| Formal proofs | every task | 21 of 21 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (rollback within 43 cycles) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow and at most 3 entries to 24 cycles (22 across one rollback), trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
+| Seed sweep, every top-level test at other seeds | none | 214 runs on the final RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105 that had failed on earlier revisions): 3 failures, each a stimulus that did not reach its corner (see Known issues) | `make sweep` |
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
 The regression (`make test`) runs every unit, core-model and top-level test under the
 simulator and under Verilator. `doc/synthesis.rst` has the per-unit layout, equivalence and
-gate-level figures and says what was not run.
+gate-level figures and says what was not run. The protocol models were not run again after
+the last RTL changes, which do not touch the protocol they model.
 
 ## Release
 
-Release 1.0 is not named yet. Every feature of the specification is built and tested at
-the top level, and every target is met with its figure, but these items hold it back:
-
-- A WFI loop that wakes at once can raise a false timing fault at L = 8 (the first known
-  issue below).
-- A lead read accepted in the cycle before a rollback halt can reach the interconnect after
-  the halt has answered it. Whether the retained log then keeps its device data has not
-  been settled, so a device read repeated after the rollback is not ruled out.
-- One formal cover task fails, and two required proofs are missing (see below).
+This is release 1.0. Every feature of the specification is built and tested at the top
+level against the reference model, every corner case that the requirements name is reached
+(the cover points of the test plan in `make coverage`), no test in `dv/tests.list` is known
+to fail, no data corruption or hang is known, and every unit is laid out clean at both
+corners. The known issues below are limits and weaknesses that no listed test fails on.
 
 ## Known issues
 
-Each line is a failing test, a missed target, a missing test or a weakness found by a
-probe or by reasoning, with its reason.
+Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
+reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 
-- `test_wfi_loop_l8` (six variants) and `unit_irq_sync_wfi_pairs_l8` fail (listed as known
-  failing): an NMI handler or a masked-line loop whose WFI wakes at once logs an event every
-  other record, the trailing core needs two cycles per event, and a trailing core that lags
-  by L - 2 misses its cut-off at the second event (DR-36). A one-cycle lead hold after each
-  event record fixed it, but shifted the lead's timing enough to expose the next item and
-  to move two NMI tests off their corner, so it was taken back.
-- A lead read accepted in the cycle before a rollback halt is answered locally and still
-  reaches the interconnect three cycles after its acceptance, which the reference model
-  does not expect (`test_replay_wfi` at seed 3 instead of its listed seed 43, and
-  `test_nmi_in_service_rollback` with the lead hold above). Either the lead port's late send
-  or the model's bookkeeping is wrong. This has not been settled.
-- After a side-effecting read misses its retained entry in a replay while an event still
-  waits for the lead, the lead fence can stay closed up to two cycles longer than the
-  specification allows, because the sequencer learns of the miss from a registered signal.
-  No test combines the two.
-- `make formal`: the event-log `fill` cover task fails and is listed in
-  `formal/known_failing.txt`. Since the lead is held at a nearly full log, a 4-entry log
-  reaches 3 entries at most, and no bound in the specification says whether a full log is
-  unreachable. The event-log proofs are bounded (overflow at 18 cycles, through a double
-  pointer wrap, and delivery at 9). The retained side-effecting reads of the load queue and
-  event delivery to a replaying lead have no formal proof, only their checkers in
-  simulation.
+- `test_l8_trailing_stalls` (seed 103), `test_open_reads_l256` and
+  `test_open_reads_fault_l256` (seed 105) fail in `make sweep` at seeds other than their
+  listed ones, because the random stimulus does not reach the trailing lag or the number of
+  open reads that the test requires. No design fault was found behind them.
+- In a split-mode resync nothing holds back the trailing core's own reads. A trailing read
+  sent just before its fence closes, to a device that answers later than about 64 cycles
+  plus the lead's drain, keeps the trailing core from halting and raises a halt timeout.
+  The specification lets the halt wait only for such forwarded transfers.
+- A transient fault that reaches the fault manager in the cycle in which a resync's drain
+  ends and its halt starts is not turned into a rollback and is not counted. The resync
+  loads the same verified state that a rollback would. It seems reachable only through a
+  wrong trailing read issued after the trailing core's last retirement, and no test has it.
+- The core contract does not say how long a core may hold RREADY low during a halt. A core
+  that holds it low for most of the halt timeout makes the rollback late (89 cycles with 60
+  cycles of RREADY low) or raises a halt timeout.
+- The event-log properties are bounded checks, not proofs without a bound (see the
+  formal proofs row). Delivery to a replaying lead is checked only to 16 cycles, below the
+  depth of a double pointer wrap before a rollback, and that check takes the unit's own
+  replay walk as its scope. The shipped log reaches 7 of its 8 entries (two events logged in
+  one lead cycle just below the mask), which the simulation twin checks in every cycle.
+- One lead cycle can log two events, a wake record in slot 0 and a trap in slot 1, and the
+  trailing core needs three cycles for such a pair. A loop that logs a pair in every
+  iteration (a WFI with the interrupts disabled, then an enable, under a line that is
+  taken again at once) has not been analysed or tested for the trailing cut-off at L = 8.
+  The cut-off tests of the synchronizer's unit bench, with the lag at L - 2 and L - 1, pass.
 - Layout is unit by unit, so paths between units are timed only against the port budgets of
-  the constraints, and the store buffer is laid out at 80 of its 176 entries. The register
-  files of the record FIFO and the load replicator are placed by a script that puts each pin
-  side 0.019 um east of an M5 track, a rule inferred from router runs, not from the kit.
-- `make equiv-top`, the proof of the whole synthesized design, passed on the revision before
-  the configuration carried the next cycle's mode, and was not repeated after it. The unit
-  proofs cover the current RTL.
-- The core model keeps one read open at a time and blocks on each load, so no top-level test
-  has several trailing answers waiting behind a low RREADY (the lead-path unit test has
-  four), and a lead read open at a fault never meets a lead fence closed for store-buffer
-  room. The worst-case rollback test holds 159 to 163 of 176 entries, at the fence's limit.
-- The core model drives a store's write in the cycle the store retires, while the core
-  contract says the cycle after.
-- No top-level test has a forwarded trailing read open at the entry to the safe state in
-  split mode, because the halt waits for the trailing core's open read. The lead-path unit
-  test covers it.
+  the constraints, and the store buffer is laid out at 80 of its 176 entries. The worst path
+  of whole-design synthesis runs from port to port with no register, from `s_lead_araddr`
+  to `s_trail_arready` (+117.1 ps with ideal wires). Synthesis's own wire estimate leaves
+  +7.5 ps on the path from `lead_cmt_valid` to `s_trail_arready`, some 18 levels of logic. The register files of the record FIFO and the load
+  replicator are placed by a script that puts each pin side 0.019 um east of an M5 track, a
+  rule inferred from router runs, not from the kit.
+- A lead read can never be open while the lead fence is closed for store-buffer room,
+  because every older store is written before the read and no younger store retires before
+  the load. `test_rollback_reads_full_buffer` holds 8 lead reads open at each fault with 163
+  to 166 of 176 entries in use, at the fence's limit.
+- A core model that reads ahead must not pass a load that can fault, so the tests that read
+  ahead leave out the error window. At L = 8 a trailing core that sends one read a cycle
+  misses its cut-off when the lead retires two loads in one cycle, so `test_open_reads_l8`
+  has the lead retire one record a cycle. More generally, at L = 8 a trailing core that lags
+  by more than about 2 cycles before a load misses its cut-off, because its read waits for
+  the lead's entry. The slack of L - 2 cycles holds for records that are not loads, and the
+  slack at an interrupt event is L - 3.
+- No top-level test has a replayed device read that misses its retained entry while it
+  waits on ARREADY with an event pending, because the lead must retire the read before it
+  logs the event. The synchronizer's unit bench covers it.
 - A first access after reset in split mode cannot be tested, because reset returns the block
   to lockstep with rollback. The split-mode reset test makes its first access in that mode.
-- The reference model allows the write-timeout fault up to two cycles after its prediction,
-  because the specification does not say whether the count starts in the evaluation cycle.
-  It checks that a lead read answer is not late, but not that it is not early.
-  `test_mode_swap` checks the switch between the lockstep modes only through STATUS two
-  cycles after the write. `test_lockstep_switch_traffic` aims faults at the first cycle
-  after the write.
-- With an interconnect that answers in the cycle after its address handshake the read path
-  adds 3 cycles, not 2, because the merge snapshot takes three cycles.
-- At L = 8 a trailing core that lags by more than about 2 cycles before a load misses its
-  cut-off, because its read waits for the lead's entry. The slack of L - 2 cycles holds for
-  records that are not loads.
+- The reference model predicts the report cycle of a write timeout exactly, but a fault
+  shows at the ports within three cycles of its report, so a count that starts one cycle
+  late is not seen there. The model does not check when a resync that waited for a replay
+  holds the lead's reads, because the specification does not place the fall of
+  STATUS.REPLAY against the end of the replay. It lets any side-effecting answer still due
+  excuse a held device read, not only the entry the read waits for. It knows the cycle in
+  which hardware sets an IRQ_STATUS bit only within a window, so a clear written inside it
+  may read either way. It ends a replay at a missed read's AR handshake, the design at its
+  first presentation, which differ only while ARREADY is low. `test_rollback_worst` waits
+  for one exact PC.
 - Mutant M08 is killed only by the lead-path unit testbench. In the whole design no record
   is verified in the cycle of a flush, so it is probably equivalent there.
 - The protocol models leave out timing and deadlines, NMIs, wake events, write errors,
   modes and the safe state, wraparound and byte lanes.
-- The store-buffer checker declares its ports with the package's depth, so it binds only to
-  a store buffer of the shipped size. The interconnect bundle `hlsc_mem_if` repeats
-  `hlsc_axi_if` with a wider ID, and the lead and trailing write paths still share about a
-  dozen lines around the common capture unit.
+- The interconnect bundle `hlsc_mem_if` repeats `hlsc_axi_if` with a wider ID. The
+  interconnect mux has AXI ports of both ID widths, and a unit synthesized alone elaborates
+  every interface port at its defaults, so one parameterized interface cannot serve both.
