@@ -487,6 +487,22 @@ module tb_irq_replay;
   // rollback check that the read counts restart at both flushes. With slow set, the lead
   // wakes and its next record is a load that waits 100 cycles for its read, which must not
   // end the replay.
+  // Line 0 up until the trailing core passes the WFI at base
+  task automatic wake_trailing(input logic [SEQ_W-1:0] base);
+    int guard;
+    irq_in[0] = 1'b1;
+    guard = 0;
+    while (!seq_before(
+        base, trail_last
+    ) && guard < 200) begin
+      tick();
+      guard++;
+    end
+    irq_in[0] = 1'b0;
+    if (!seq_before(base, trail_last))
+      fail("the wake event was not delivered to the trailing core");
+  endtask
+
   task automatic case_asleep(bit detect, bit slow);
     longint delivered;
     logic [SEQ_W-1:0] base;
@@ -505,17 +521,7 @@ module tb_irq_replay;
       is_load[int'(base+1'b1)] = 1'b1;
       read_latency[int'(base+1'b1)] = 2;
     end
-    irq_in[0] = 1'b1;
-    guard = 0;
-    while (!seq_before(
-        base, trail_last
-    ) && guard < 200) begin
-      tick();
-      guard++;
-    end
-    irq_in[0] = 1'b0;
-    if (!seq_before(base, trail_last))
-      fail("the wake event was not delivered to the trailing core");
+    wake_trailing(base);
     run(8);
 
     // Rollback to before the WFI
@@ -569,24 +575,13 @@ module tb_irq_replay;
   // fault, and the lead fence must be open from the cycle after the read.
   task automatic case_read_miss();
     logic [SEQ_W-1:0] base;
-    int guard;
     run(60);
 
     // WFI with line 0 presented, then the wake
     base = lead_last + SEQ_W'(6);
     wfi_at = base;
     is_load[int'(base-SEQ_W'(2))] = 1'b1;
-    irq_in[0] = 1'b1;
-    guard = 0;
-    while (!seq_before(
-        base, trail_last
-    ) && guard < 200) begin
-      tick();
-      guard++;
-    end
-    irq_in[0] = 1'b0;
-    if (!seq_before(base, trail_last))
-      fail("the wake event was not delivered to the trailing core");
+    wake_trailing(base);
     run(2);
 
     // Rollback to before the load, whose read then misses

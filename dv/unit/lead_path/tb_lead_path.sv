@@ -820,14 +820,8 @@ module tb_lead_path;
     halt_soon <= 1'b0;
   endtask
 
-  // Rollback halt. Reads still open are answered locally, and the flush drops every
-  // load-queue entry that the trailing core has not read, so the trailing core must have
-  // verified everything it read.
-  task automatic rollback();
-    rcv.replay <= 1'b0;
-    announce_halt();
-    rcv.discard <= 1'b1;
-    rcv.busy    <= 1'b1;
+  // Halt answers, load-queue cut, flush and the start of the replay
+  task automatic finish_rollback();
     while (lq_model.size() > trail_next) void'(lq_model.pop_back());
     foreach (lead_exp[i]) begin
       lead_exp[i].zero  = 1'b1;
@@ -842,6 +836,17 @@ module tb_lead_path;
     rcv.discard <= 1'b0;
     rcv.busy    <= 1'b0;
     rcv.replay  <= 1'b1;
+  endtask
+
+  // Rollback halt. Reads still open are answered locally, and the flush drops every
+  // load-queue entry that the trailing core has not read, so the trailing core must have
+  // verified everything it read.
+  task automatic rollback();
+    rcv.replay <= 1'b0;
+    announce_halt();
+    rcv.discard <= 1'b1;
+    rcv.busy    <= 1'b1;
+    finish_rollback();
   endtask
 
   // Rollback whose halt_req rises in the cycle after the read at addr is accepted. Every
@@ -862,20 +867,7 @@ module tb_lead_path;
     #1;
     check(lead_ar_taken > ticket && !lead_exp[lead_exp.size()-1].zero, $sformatf(
           "read %h accepted in the cycle before the halt", addr));
-    while (lq_model.size() > trail_next) void'(lq_model.pop_back());
-    foreach (lead_exp[i]) begin
-      lead_exp[i].zero  = 1'b1;
-      lead_exp[i].fills = 1'b0;
-    end
-    wait_lead_idle();
-    wait_cycles(3);
-    rcv.flush <= 1'b1;
-    @(posedge clk);
-    rcv.flush <= 1'b0;
-    wait_cycles(20);
-    rcv.discard <= 1'b0;
-    rcv.busy    <= 1'b0;
-    rcv.replay  <= 1'b1;
+    finish_rollback();
     wait_cycles(2);
   endtask
 
