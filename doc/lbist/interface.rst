@@ -58,7 +58,8 @@ Parameters
      - Counted CUT reset edges of the exit sequence, 2 to 255.
    * - ``KEYON_SEED``
      - 0x2545_F491
-     - Key-on profile, and the reset value of SEED. Nonzero.
+     - Key-on profile, and the reset value of SEED. Nonzero in its low PRPG_W bits.
+       SEED holds only those bits.
    * - ``KEYON_PATTERNS``
      - 4,096
      - Key-on pattern count, reset value of PATTERNS. 1 to 65,535.
@@ -278,7 +279,9 @@ well. Edges in reset and in cycle r are not counted and may fall inside the sett
 - if a key-on run follows, it starts with its init in cycle r (below);
 - otherwise the exit sequence runs with e0 = r + 1 and S taken from CONFIG.SE_SETTLE, which
   holds its reset value. In mission state it ends with ``cut_test_mode`` low. In the ATE
-  states ``cut_test_mode`` stays high and ``cut_rst_n`` still rises. The tester pins are
+  states ``cut_test_mode`` stays high and ``cut_rst_n`` still rises, and the CUT clock
+  stops after the reset edge of cycle e0 + S + CUT_RST_CYCLES. From then on it moves only
+  on the tester's commands, and the CUT holds its reset state until the first of them. The tester pins are
   followed from cycle r + S + CUT_RST_CYCLES + 2, in which ``cut_rst_n`` rises. The tester
   holds ``ate_se`` and ``ate_capture`` low up to and including that cycle.
 
@@ -473,8 +476,11 @@ CHANNELS bits and shown on ``ate_so`` in cycle w + MASK_CYCLES + FILL_CYCLES + 5
 state.
 
 Because the chains get a linear function of the injected bits, the tester finds the
-channel bits for a pattern's care bits by solving a system over GF(2). A pattern with too
-many care bits for the free variables has no solution, and the pattern generator splits it.
+channel bits for a pattern's care bits by solving a system over GF(2). A pattern whose care
+bits give equations of too low a rank has no solution, which becomes likely as the care
+bits approach the number of free variables, and the pattern generator splits it. The
+tester leaves at least one cycle between the last shift edge of a window and a capture
+edge, so that no capture is taken as the second edge of an at-speed pair.
 
 Bypass state
 ~~~~~~~~~~~~
