@@ -5,6 +5,8 @@ SIM_RUN   := bash tools/sim.sh
 
 # ELABORATION CHECK
 ELAB_RUN   = gatesyn lint --top hlsc_top --rules chip --no-latches --blackbox fakeregfile_128x64
+# The logic BIST's only latch is inside its clock-gate model, which stays a black box.
+ELAB_LBIST_RUN = gatesyn lint --top hlsc_lbist_top --rules chip --no-latches --blackbox hlsc_clk_gate
 
 # SYNTHESIS
 # Words: file list, output folder, and optionally a unit's module, an SDC file and the
