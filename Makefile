@@ -164,3 +164,49 @@ equiv-top: $(BUILD)/synth/hlsc_top.v
 
 clean:
 	rm -rf $(BUILD)
+
+# LOGIC BIST
+# The block has file lists, lint, elaboration and synthesis of its own, since it shares
+# nothing with the subsystem.
+LBIST_RTL_F   := rtl/lbist/hlsc_lbist.f
+LBIST_CHK_F   := rtl/lbist/hlsc_lbist_chk.f
+LBIST_ASAP7_F := syn/lbist/hlsc_lbist_asap7.f
+LBIST_SDC     := syn/lbist/hlsc_lbist.sdc
+
+VERILATOR_LINT_LBIST := verilator --lint-only -Wall --top-module hlsc_lbist_top rtl/lbist/hlsc_lbist_waivers.vlt
+SLANG_LINT_LBIST     := slang --top hlsc_lbist_top -Wextra --error-limit=50
+
+.PHONY: lint-lbist lint-lbist-rtl lint-lbist-asap7 lint-lbist-chk elab-lbist synth-lbist phase-table-check
+
+lint-lbist: lint-lbist-rtl lint-lbist-asap7 lint-lbist-chk phase-table-check
+
+lint-lbist-rtl:
+	$(VERILATOR_LINT_LBIST) -f $(LBIST_RTL_F)
+	$(SLANG_LINT_LBIST) -f $(LBIST_RTL_F)
+
+# The kit's clock-gate cell is read through a lint model of its own.
+lint-lbist-asap7:
+	$(VERILATOR_LINT_LBIST) -f $(LBIST_ASAP7_F) syn/lbist/ICGx1_ASAP7_75t_R.sv
+	$(SLANG_LINT_LBIST) -f $(LBIST_ASAP7_F) syn/lbist/ICGx1_ASAP7_75t_R.sv
+
+lint-lbist-chk:
+	$(VERILATOR_LINT_LBIST) -f $(LBIST_RTL_F) -f $(LBIST_CHK_F)
+	$(SLANG_LINT_LBIST) -f $(LBIST_RTL_F) -f $(LBIST_CHK_F)
+
+# The committed phase-shifter tables must match their generator.
+phase-table-check:
+	python3 rtl/lbist/gen_phase_table.py --check
+
+elab-lbist:
+	$(ELAB_LBIST_RUN) -f $(LBIST_RTL_F)
+
+# Whole block for ASAP7 at the slow corner, timed by the block's own constraints.
+# LBIST_PARAMS overrides parameters of the top as NAME=VALUE words, for example CHAINS=1024.
+LBIST_PARAMS ?=
+
+synth-lbist:
+	rm -rf $(BUILD)/synth-lbist
+	mkdir -p $(BUILD)/synth-lbist
+	$(SYNTH_RUN) $(LBIST_ASAP7_F) $(BUILD)/synth-lbist hlsc_lbist_top $(LBIST_SDC) $(LBIST_PARAMS) \
+	  > $(BUILD)/synth-lbist/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth-lbist/synth.log; exit 1; }
+	@echo "Synthesis log: $(BUILD)/synth-lbist/synth.log"
