@@ -86,7 +86,8 @@ Ports
 
 Every output comes from a flop, except ``apb_prdata`` and ``apb_pslverr``, which also
 depend on the APB inputs of the same cycle, and ``cut_clk``, which is the gated clock. The
-"reset" column gives the value that an output holds in every cycle in which ``rst_n`` is
+"reset" column gives the value that an output holds from the first reset edge, the rising
+edge of ``clk`` at which ``rst_n`` is first sampled low, for as long as ``rst_n`` stays
 low.
 
 .. list-table::
@@ -413,7 +414,9 @@ The result is a complementary pair: 01 passed, 10 not passed. STATUS.CAUSE says 
      - The pattern counter or the sample counter did not reach P or P x N. Result 10.
 
 The two comparators each work on their own registered copy of the signature and of EXPECT.
-The second copy is stored inverted, so synthesis cannot merge the two. Pass needs both
+The second copy is stored inverted, and the copies and the two result bits carry a keep
+attribute, because synthesis otherwise merges a register with its inverted twin into one
+flop and drives both result bits from it. Pass needs both
 comparators to find the copies equal, and the counters complete. INCOMPLETE ranks above the
 comparators, and DISAGREE above MISMATCH. 00 and 11 are never written, so one flipped bit
 never turns a result into a pass, and the safety manager treats every value but 01 as not
@@ -424,7 +427,8 @@ Abort
 
 CTRL.ABORT with the key, written while STATUS.BUSY reads 1, ends the run with result 10 and
 cause ABORT, whatever phase it is in. If the access phase is in cycle x and the run has not
-yet reached its exit sequence, the exit sequence starts with e0 = x + 2. The CUT can still
+yet reached its exit sequence, the exit sequence starts with e0 = x + 2. If the run's own
+exit sequence starts in cycle x + 1, it goes on unchanged. The CUT can still
 get the edge of cycle x + 1. An abort that arrives during the exit sequence of a run (after
 the final load, during the compare, or during the reset edges) lets the sequence run on
 unchanged and only sets the outcome. An abort during the exit sequence that follows a reset
@@ -533,8 +537,10 @@ loads 0 to P from 0) gives chain c the bit PS_c(A^n(SEED)).
 
 The phase shifter gives chain c the XOR of three PRPG bits, PS_c(s) = s[t0] xor s[t1] xor
 s[t2], with the taps from ``hlsc_lbist_phase_pkg``. A committed script generates that table
-and checks that the three taps of a chain differ and that, for the default PRPG, no two
-chains receive sequences that overlap within CHAIN_LEN x 4,096 shifts.
+and checks that the three taps of a chain differ and that, for the default PRPG and 64
+chains, no two chains receive sequences that overlap within CHAIN_LEN x 4,096 shifts. For
+1,024 chains three taps of a 32-bit PRPG cannot keep that distance, and the table holds
+them at least 16,384 shifts apart.
 
 The compactor has two registered levels. The scan-out flop of chain i, forced to 0 when the
 chain is masked, feeds line i mod MISR_W. Line j feeds scan-out pin j mod CHANNELS. An
