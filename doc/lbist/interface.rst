@@ -414,9 +414,9 @@ The result is a complementary pair: 01 passed, 10 not passed. STATUS.CAUSE says 
      - The pattern counter or the sample counter did not reach P or P x N. Result 10.
 
 The two comparators each work on their own registered copy of the signature and of EXPECT.
-The second copy is stored inverted, and the copies and the two result bits carry a keep
-attribute, because synthesis otherwise merges a register with its inverted twin into one
-flop and drives both result bits from it. Pass needs both
+The second copy is stored inverted. The copies and the two result bits carry a
+``dont_touch`` attribute, because synthesis otherwise merges a register with its inverted
+twin into one flop and drives both result bits from it. Pass needs both
 comparators to find the copies equal, and the counters complete. INCOMPLETE ranks above the
 comparators, and DISAGREE above MISMATCH. 00 and 11 are never written, so one flipped bit
 never turns a result into a pass, and the safety manager treats every value but 01 as not
