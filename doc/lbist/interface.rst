@@ -288,8 +288,9 @@ well. Edges in reset and in cycle r are not counted and may fall inside the sett
 
 A reset in the middle of a run therefore gives the CUT at least CUT_RST_CYCLES reset edges
 after the reset ends, counted from the point where ``cut_se`` has settled, before the
-mission can start. STATUS.BUSY reads 1 during the exit sequence that follows a reset. That
-sequence does not raise ``lbist_done``, which stays 0 until a run ends.
+mission can start. STATUS.BUSY reads 1 during the exit sequence that follows a reset, from
+cycle r + 1 to the cycle before its last. That sequence does not raise ``lbist_done``,
+which stays 0 until a run ends.
 
 LBIST run
 ---------
@@ -611,7 +612,8 @@ APB4, 32-bit registers, 12-bit address, no wait states. Every field not named re
    * - 0x02C
      - PROGRESS
      - RO
-     - [15:0] capture windows completed in the current or latest run.
+     - [15:0] capture windows completed in the current or latest run. It reads l + 1 from
+       cycle L(l) + N x D + S + C.
    * - 0x030
      - IRQ_STATUS
      - W1C
@@ -627,13 +629,14 @@ APB4, 32-bit registers, 12-bit address, no wait states. Every field not named re
        ``KEYON_CHAIN_MASK``.
 
 STATUS.PHASE: 0 idle, 1 init (cycle a - 1 to L(0) - 1, and a key-on run's cycle r), 2 load
-(L(l) to L(l) + N x D - 1), 3 settle (the SE settle cycles between a load and a capture),
-4 capture, 5 exit settle (e0 to e0 + S - 1), 6 exit reset (e0 + S to d - 1), 7 ATE (an ATE
+(L(l) to L(l) + N x D - 1), 3 settle (the SE settle cycles between a load and a capture,
+and between a capture and the next load), 4 capture, 5 exit settle (e0 to e0 + S - 1), 6 exit reset (e0 + S to d - 1), 7 ATE (an ATE
 state, after its exit sequence). A read returns the phase of its access cycle.
 
 Every register reads and writes in one access. A read of a configuration register during a
-run returns its value. IRQ_STATUS bits are set by hardware in the cycle of their event and
-cleared by writing 1. A set and a clear in the same cycle leave the bit set.
+run returns its value. IRQ_STATUS.DONE reads 1 from cycle d. IRQ_STATUS.ALARM and STATUS.PIN_ALARM read 1 from
+the cycle after the first cycle in which a pin differs. IRQ_STATUS bits are cleared by
+writing 1. A set and a clear in the same cycle leave the bit set.
 
 Errors
 ~~~~~~
