@@ -16,7 +16,8 @@ SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 # The short steps, each a few single-threaded commands, run side by side, and the long ones
 # after them, each with every job.
 ci:
-	$(MAKE) -j$(JOBS) --output-sync=target lint-rtl lint-asap7 lint-chk elab-rtl elab-asap7 formal
+	$(MAKE) -j$(JOBS) --output-sync=target lint-rtl lint-asap7 lint-chk elab-rtl elab-asap7 formal \
+	  lint-lbist elab-lbist model-lbist
 	$(MAKE) test
 	$(MAKE) mutants
 	$(MAKE) coverage
@@ -176,7 +177,8 @@ LBIST_SDC     := syn/lbist/hlsc_lbist.sdc
 VERILATOR_LINT_LBIST := verilator --lint-only -Wall --top-module hlsc_lbist_top rtl/lbist/hlsc_lbist_waivers.vlt
 SLANG_LINT_LBIST     := slang --top hlsc_lbist_top -Wextra --error-limit=50
 
-.PHONY: lint-lbist lint-lbist-rtl lint-lbist-asap7 lint-lbist-chk elab-lbist synth-lbist phase-table-check
+.PHONY: lint-lbist lint-lbist-rtl lint-lbist-asap7 lint-lbist-chk elab-lbist synth-lbist phase-table-check \
+        model-lbist
 
 lint-lbist: lint-lbist-rtl lint-lbist-asap7 lint-lbist-chk phase-table-check
 
@@ -200,6 +202,11 @@ phase-table-check:
 elab-lbist:
 	$(ELAB_LBIST_RUN) -f $(LBIST_RTL_F)
 
+# The reference model's self-test, and the check that the CUT tables and the key-on include
+# match their generators
+model-lbist:
+	bash dv/lbist/model/run.sh $(abspath $(BUILD))/lbist-model
+
 # Whole block for ASAP7 at the slow corner, timed by the block's own constraints.
 # LBIST_PARAMS overrides parameters of the top as NAME=VALUE words, for example CHAINS=1024.
 LBIST_PARAMS ?=
@@ -210,3 +217,48 @@ synth-lbist:
 	$(SYNTH_RUN) $(LBIST_ASAP7_F) $(BUILD)/synth-lbist hlsc_lbist_top $(LBIST_SDC) $(LBIST_PARAMS) \
 	  > $(BUILD)/synth-lbist/synth.log 2>&1 || { tail -n 40 $(BUILD)/synth-lbist/synth.log; exit 1; }
 	@echo "Synthesis log: $(BUILD)/synth-lbist/synth.log"
+
+# LOGIC BIST LAYOUT, EQUIVALENCE AND GATE-LEVEL SIMULATION, OUTSIDE CI
+# The block is laid out whole from its own configuration and constraints, with LBIST_PARAMS
+# as in synth-lbist. The flow's own make runs serially, as for the subsystem's units.
+LBIST_TOP     := hlsc_lbist_top
+LBIST_PNR     := $(BUILD)/pnr-lbist
+LBIST_LAYOUT  := $(LBIST_PNR)/$(LBIST_TOP)
+LBIST_CONFIG  := syn/lbist/layout/config.mk
+
+.PHONY: pnr-lbist equiv-lbist gls-lbist
+
+pnr-lbist:
+	rm -rf $(LBIST_LAYOUT)
+	mkdir -p $(LBIST_LAYOUT)
+	SYNTH_THREADS=$(PNR_CORES) $(SYNTH_RUN) $(LBIST_ASAP7_F) $(LBIST_LAYOUT)/synth $(LBIST_TOP) \
+	  $(LBIST_SDC) $(LBIST_PARAMS) > $(LBIST_LAYOUT)/synth.log 2>&1 \
+	  || { tail -n 40 $(LBIST_LAYOUT)/synth.log; exit 1; }
+	MAKEFLAGS= $(call PNR_RUN,$(LBIST_TOP),$(LBIST_LAYOUT)/flow,$(LBIST_LAYOUT)/synth/$(LBIST_TOP).v,$(LBIST_CONFIG)) \
+	  NUM_CORES=$(PNR_CORES) finish > $(LBIST_LAYOUT)/flow.log 2>&1 \
+	  || { tail -n 40 $(LBIST_LAYOUT)/flow.log; exit 1; }
+	python3 syn/layout/report.py --block --clock-output cut_clk $(LBIST_PNR) $(LBIST_TOP)
+
+# The routed netlist of pnr-lbist against the RTL of the ASAP7 file list. The clock gate is the
+# kit's cell in both designs and is compared at its pins.
+equiv-lbist:
+	mkdir -p $(BUILD)/equiv-lbist
+	EQUIV_FILELIST=$(LBIST_ASAP7_F) EQUIV_MACROS= $(EQUIV_RUN) $(LBIST_TOP) \
+	  $(LBIST_LAYOUT)/flow/results/asap7/$(LBIST_TOP)/base/6_final.v $(LBIST_LAYOUT)/synth/stages \
+	  $(BUILD)/equiv-lbist/routed $(LBIST_PARAMS) > $(BUILD)/equiv-lbist/routed.result; \
+	  status=$$?; cat $(BUILD)/equiv-lbist/routed.result; exit $$status
+
+# The testbench's key-on signature and chain mask are parameters of the block, so the netlist
+# for gate-level simulation is synthesized with them, apart from that of pnr-lbist.
+LBIST_GLS        := $(BUILD)/gls-lbist
+LBIST_KEYON_SVH  := dv/tests/cases/hlsc_lbist_keyon.svh
+LBIST_GLS_PARAMS := $(shell sed -n -e 's/.*TB_KEYON_EXPECT *= *\(.*\);/KEYON_EXPECT=\1/p' \
+                      -e 's/.*TB_KEYON_MASK *= *\(.*\);/KEYON_CHAIN_MASK=\1/p' $(LBIST_KEYON_SVH))
+
+gls-lbist:
+	rm -rf $(LBIST_GLS)
+	mkdir -p $(LBIST_GLS)
+	SYNTH_THREADS=$(PNR_CORES) $(SYNTH_RUN) $(LBIST_ASAP7_F) $(LBIST_GLS)/synth $(LBIST_TOP) \
+	  $(LBIST_SDC) $(foreach param,$(LBIST_GLS_PARAMS),"$(param)") > $(LBIST_GLS)/synth.log 2>&1 \
+	  || { tail -n 40 $(LBIST_GLS)/synth.log; exit 1; }
+	bash dv/lbist/gate/run.sh $(LBIST_GLS)/runs $(LBIST_GLS)/synth/$(LBIST_TOP).v
