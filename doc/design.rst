@@ -435,7 +435,7 @@ window, so the trailing side reads flops only. In the cycle before the halt requ
 (``halt_next`` from the recovery sequencer) the fence closes at ``trail_last`` and keeps that
 number until the requests fall, across the reload of the trace counters. In split mode it
 also closes at ``trail_last`` from the cycle after ``drain`` rises, so the trailing core stops
-at the start of a resync and its forwarded reads finish while the lead's do.
+at the start of a resync and its forwarded reads finish in the drain.
 
 Replay. After a rollback mptr, rptr and tptr restart at head, and the lead records are
 matched against the kept events. A departure ends the replay early and is reported to the
@@ -501,15 +501,22 @@ binds the lead in c + 1. It is closed in reset and open from the first cycle aft
 A resync passes through QUIET and DRAIN. QUIET waits until the count of accepted lead reads
 equals the count of lead load-class records seen since the last flush. DRAIN closes the lead
 fence and waits until the retired stores are written and the store buffer is empty, and in
-lockstep until the trailing core and the shadow have reached ``lead_last``. HALT and LOAD
-follow as in a rollback but without discard, and RESUME acknowledges the new mode and
-latency to the registers. A rollback decided during QUIET or DRAIN takes over, and the resync
-request stays pending until the replay has ended.
+lockstep until the trailing core and the shadow have reached ``lead_last``. In split mode it
+waits instead until the load replicator shows ``fwd_open`` low, that is no trailing read
+presented and no forwarded read without its last beat. HALT and LOAD follow as in a rollback
+but without discard, and RESUME acknowledges the new mode and latency to the registers. A
+rollback decided during QUIET or DRAIN takes over, and the resync request stays pending
+until the replay has ended.
 
 Hazards:
 
 - A rollback decided while a core still shows ``halted`` from the previous state load is
   kept in ``pending_q`` until both inputs are low.
+- The fault manager decides one cycle after a fault. A fault in the last DRAIN cycle
+  therefore gives its rollback pulse in the first HALT cycle of the resync. The sequencer
+  clears ``resync_q`` there and runs the halt as the rollback's, with discard from the next
+  cycle and STAT_RBTIME counted from the fault. The drain has left no lead transfer open, so
+  the one cycle without discard drops nothing.
 - The halt timeout counts from the rise of ``halt_req`` and is reported 64 cycles after it.
   The fault manager then sets the safe state.
 - A fault during REPLAY starts a new rollback, whose flush rewinds the logs again.
@@ -585,6 +592,7 @@ which ``make rollbacks`` reads back.
        caps H at 63, which gives 90, and a slower core sets the safe state.
      - 42 cycles at worst, with both cores taking 15 cycles to halt, L = 256, 163 of 176
        store-buffer entries in use and a logged event pending (``test_rollback_worst``).
+       65 cycles with both cores refusing 32 beats in the halt (``test_rollback_rready_bound``).
    * - shim capacity
      - 512 records at L = 256.
      - Two banks of 256 words of 222 bits, plus ten records in flops for the fence
@@ -618,7 +626,7 @@ reaches the fault manager, to the first cycle in which both cores run again.
      - 2
    * - rise of ``halt_req`` to both cores halted (H)
      - H
-     - 16 for a core that keeps the contract, 63 before the halt timeout
+     - 16 + R for a core that keeps the contract, 63 before the halt timeout
    * - flush
      - 1
      - 1
@@ -633,10 +641,18 @@ reaches the fault manager, to the first cycle in which both cores run again.
      - 1
    * - total
      - 27 + H
-     - 43 within the contract, 90 at the timeout
+     - 75 within the contract, 90 at the timeout
 
 Local answers to open reads take place inside H, one beat a cycle from h + 2 at the latest,
-so a slow device read adds nothing. The measured phases of ``test_rollback_worst`` are 2,
+so a slow device read adds nothing. R is the number of halt cycles in which a core holds
+RREADY low against a valid beat. A core that keeps the contract stops retiring within 16
+cycles and takes each answer as it comes, so its last answer is taken by h + 9 (eight open
+reads from h + 2) and it is halted within 16 cycles. Each refused beat moves the rest of its
+answers, and so its ``halted``, one cycle later, which gives H <= 16 + R. The contract
+bounds R at 32, so H <= 48 and the rollback takes at most 27 + 48 = 75 cycles, half the
+limit of 150. H also stays 15 cycles below the halt timeout at 63, so a core that keeps the
+contract never sets the safe state. Before the bound, a test whose cores refused beats for
+60 cycles of a halt measured 89 cycles. The measured phases of ``test_rollback_worst`` are 2,
 15, 3 (flush and the first load cycle), 21 and 1, for 42 cycles.
 
 Clock and reset

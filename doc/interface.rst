@@ -731,8 +731,9 @@ stops retiring, writes out its post-commit stores, waits for every response, and
   because they belong to stores the trailing core has already retired.
 
 The subsystem never waits for the interconnect during a halt, except for the trailing
-core's forwarded transfers in split mode. If a core has not raised ``C_halted`` by cycle
-h + 63, a halt-timeout fault is raised in cycle h + 64.
+core's forwarded transfers in split mode. A split-mode resync waits for forwarded reads in
+its drain, so only forwarded writes can be open in its halt (see Resync). If a core has not
+raised ``C_halted`` by cycle h + 63, a halt-timeout fault is raised in cycle h + 64.
 
 State load starts no later than 3 cycles after the first cycle in which both ``halted``
 inputs are high. It takes exactly 21 consecutive cycles with identical values to both
@@ -1310,22 +1311,33 @@ is set and no rollback or replay is running:
 1. ``s_lead_arready`` is held low from the second cycle after the access phase of the CTRL
    write, or, for a request that waited for a rollback and its replay, from the cycle after
    STATUS.REPLAY falls. Reads already accepted complete normally. In split mode the
-   trailing fence closes at ``trail_last`` from the next cycle. The trailing core then stops
-   early, and its forwarded reads can complete before the halt, which allows a core 64
-   cycles to stop.
+   trailing fence closes at ``trail_last`` from the next cycle, so the trailing core stops
+   early.
 2. Once the lead has retired the load-class record of every accepted read, the lead fence
    closes at ``lead_last``.
 3. The subsystem waits until every retired lead store has been written and the store buffer
    is empty. In lockstep it also waits until the trailing core has retired up to
-   ``lead_last`` and every record is verified.
+   ``lead_last`` and every record is verified. In split mode it also waits until no
+   trailing read is presented and every forwarded trailing read has had its last beat
+   taken by the trailing core, however long the interconnect takes to answer.
 4. Both cores are halted, and the shadow, which now equals the lead's state, is loaded into
    both.
 5. ``halt_req`` falls. The mode and latency that CTRL and LATENCY hold in the first load
    cycle take effect from this cycle, and IRQ_STATUS.RESYNC is set.
 
 The drain takes about L cycles plus the time to answer the open reads and released stores.
-There is no fixed bound, but the halt is still timed. A transient fault found during the
-drain starts a rollback instead, and the resync runs after that rollback and its replay.
+There is no fixed bound, but the halt is still timed. Because no forwarded trailing read is
+open when ``halt_req`` rises, a split-mode resync halt never waits for a device read, and a
+trailing core that keeps the core contract halts within the halt timeout. Forwarded
+trailing writes are not waited for in the drain. A trailing store whose write is still
+unanswered at the rise counts against the halt timeout.
+
+A transient fault found during the drain starts a rollback instead, and the resync runs
+after that rollback and its replay. This includes a fault that reaches the fault manager
+in the last cycle of the drain, the cycle before ``halt_req`` rises. The halt that rises in
+the next cycle is then the rollback's halt. Its rollback figures count from the fault, and
+reads and writes are answered locally from one cycle after the rise, which drops nothing
+because the drain has left no lead transfer open.
 
 Registers
 ---------
@@ -1736,6 +1748,9 @@ subsystem. Beyond the data-port rules above, each model:
   never wakes otherwise. A halt request also ends the sleep.
 - Stops retiring within 16 cycles of ``halt_req``, loads state only while halted, and
   resets x1 to x31 and the key CSRs to 0.
+- While ``halt_req`` is high, holds RREADY low in at most 32 cycles in which RVALID is
+  high, counted over the whole halt. Each such cycle can delay ``halted`` by one cycle, and
+  the bound keeps a rollback within 75 cycles (see Budgets in Henrietta-LSC design).
 - Presents the write of its oldest retired store on AW and W in the cycle after the store
   retires or after the previous write completes, whichever is later, and keeps BREADY
   high, so the lead's write reaches the store buffer at most four cycles after its store
