@@ -84,6 +84,9 @@ module hlsc_load_repl
   assign axi.rlast = q_r_valid ? q_r_last : pass_r && split.rlast;
   assign split.rready = rst_n && split_mode && !q_r_valid && axi.rready;
 
+  // A resync drain in split mode ends only once this is low
+  assign rcv.fwd_open = split_mode && (axi.arvalid || (pass_cnt_q != '0));
+
   always_ff @(posedge clk) begin
     if (!rst_n) pass_cnt_q <= '0;
     else begin

@@ -66,6 +66,7 @@ module hlsc_recovery
   logic                    none_halted;
   logic                    lockstep;
   logic                    rollback_req;
+  logic                    rs_take;  // a resync halt becomes a rollback halt
   logic                    drained;
   logic                    replay_early;
   logic                    replay_far;
@@ -83,13 +84,14 @@ module hlsc_recovery
   assign none_halted = !lead_halted && !trail_halted;
   assign lockstep = cfg.cfg.mode != MODE_SPLIT;
   assign rollback_req = fm.rollback || pending_q;
+  assign rs_take = state_q == ST_HALT && resync_q && fm.rollback;
 
   // The store-buffer flags count stores from the records leaving the lead trace_in, so a
   // store retired in the last cycle is only seen once its record has left
   assign drained = fence.sb_written && fence.sb_empty && lead_rec.valid == '0 &&
                    lead_rec.peek_last_seq == lead_rec.last_seq &&
-                   (!lockstep || (trail_rec.last_seq == lead_rec.last_seq &&
-                                  shadow.last_seq == lead_rec.last_seq));
+                   (lockstep ? trail_rec.last_seq == lead_rec.last_seq &&
+                               shadow.last_seq == lead_rec.last_seq : !rcv.fwd_open);
 
   assign loads_now =
       2'(lead_rec.valid[0] && (lead_rec.rec[0].kind == KIND_LOAD || lead_rec.rec[0].laf)) +
@@ -137,6 +139,8 @@ module hlsc_recovery
         end
       end
       ST_HALT: begin
+        // A fault in the last drain cycle is decided in the first cycle of the resync halt
+        if (rs_take) resync_next = 1'b0;
         if (fm.safe) state_next = ST_SAFE;
         else if (both_halted && !timed_out_q) state_next = ST_FLUSH;
       end
@@ -307,7 +311,7 @@ module hlsc_recovery
       else held_cnt_q <= '0;
 
       // The rollback time counts from the fault, one cycle before the decision
-      if (fm.rollback && !busy_q && !pending_q && state_q != ST_SAFE) begin
+      if ((fm.rollback && !busy_q && !pending_q && state_q != ST_SAFE) || rs_take) begin
         rb_count_q <= RB_CNT_W'(2);
       end else if (rb_count_q != '1) begin
         rb_count_q <= rb_count_q + 1'b1;

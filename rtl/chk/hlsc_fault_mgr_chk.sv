@@ -79,7 +79,9 @@ module hlsc_fault_mgr_chk
   assert property (@(posedge clk) disable iff (!rst_n) |hit |=> ff_valid);
 
   // MODE USE
+  // A fault in the last cycle of a resync drain is decided in the first cycle of its halt,
+  // when busy has just risen. The recovery checker asserts that this halt becomes a rollback.
   a_busy_only_in_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n) rollback |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n) rollback |-> !$past(busy));
 
 endmodule

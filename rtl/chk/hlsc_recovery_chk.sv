@@ -18,6 +18,7 @@ module hlsc_recovery_chk
     input logic                                  rp_miss_evt,
     input logic                                  rp_left_read,
     input logic                                  rp_left_evt,
+    input logic                                  fwd_open,
     input logic                                  shim_full,
     input logic                                  sb_full,
     input logic                                  evt_hold,
@@ -275,7 +276,19 @@ module hlsc_recovery_chk
   a_rollback_time :
   assert property (@(posedge clk) disable iff (!rst_n) rb_done |-> rb_cycles <= 16'd150);
 
+  // A request in the first cycle of a resync halt comes from a fault in the last drain cycle
   a_rollback_ignored_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) fm_rollback && busy |=> !$rose(rb_active));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_rollback && busy && !(rs_active && $rose(lead_halt_req)) |=> !$rose(rb_active));
+
+  a_rollback_takes_resync_halt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_rollback && rs_active && $rose(lead_halt_req) |=> rb_active && !rs_active && discard &&
+      lead_halt_req);
+
+  // Split mode: no trailing read is presented or forwarded and open as a resync halt starts
+  a_resync_halt_no_forwarded_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_active && $rose(lead_halt_req) |-> $past(!fwd_open));
 
 endmodule
