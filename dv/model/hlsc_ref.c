@@ -508,6 +508,7 @@ static struct {
   int64_t verified;
   int64_t faults;
   int64_t rollbacks;
+  int64_t discarded;  /* lead records retired and dropped unverified by rollbacks */
   int64_t resyncs;
   int64_t loads;
   int64_t detect_max;
@@ -2095,6 +2096,14 @@ static void start_halt(void) {
         error(REF_CAT_OUTCOME, "resync halted with the trailing core at %04x, lead at %04x",
               m.trail_last_now, m.lead_last_now);
     }
+    if (!lockstep()) {
+      int forwarded = 0;
+      for (int64_t n = m.trd_head; n < m.trd_tail; n++)
+        if (m.trd[n % RD_RING].passed) forwarded++;
+      if (forwarded != 0)
+        error(REF_CAT_OUTCOME, "split-mode resync halted with %d forwarded trailing reads open",
+              forwarded);
+    }
     if (sb_occupancy() != 0)
       error(REF_CAT_STREAM, "resync halted with %d stores in the buffer", sb_occupancy());
     if (m.store_records != m.sb_tail)
@@ -2210,6 +2219,7 @@ static void end_halt(void) {
   /* lead_last and trail_last follow the load in the cycle halt_req falls */
   m.lead_last_now = (uint16_t)(loaded_seq - 1u);
   m.trail_last_now = (uint16_t)(loaded_seq - 1u);
+  if (m.halt.kind == HALT_ROLLBACK) m.discarded += m.lead_tail - m.lead_head;
   m.lead_head = m.lead_tail;
   for (int s = 0; s < SEQ_MOD; s++) m.trail[s].valid = 0;
   m.prev1_tmin = m.prev2_tmin = m.prev1_tmax = m.prev2_tmax = -1000;
@@ -2498,6 +2508,7 @@ static void model_reset(void) {
   keep[14] = m.trail_count;
   keep[15] = m.wfi_nmi_lead_asleep;
   keep[16] = m.wfi_nmi_trail_asleep;
+  keep[17] = m.discarded;
 
   memset(&m, 0, sizeof m);
   memset(&now_obs, 0, sizeof now_obs);
@@ -2520,6 +2531,7 @@ static void model_reset(void) {
   m.slot1_only = keep[6];
   m.mismatch_irq = keep[7];
   m.halt_sb_full = keep[8];
+  m.discarded = keep[17];
   m.halt_werr = keep[9];
   m.wfi_nmi = keep[10];
   m.wraps = keep[11];
@@ -3529,6 +3541,7 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_HALT_READS_BEFORE2: return m.halt_reads[1][0];
   case REF_N_HALT_READS_BEFORE1: return m.halt_reads[1][1];
   case REF_N_HALT_READS_AT: return m.halt_reads[1][2];
+  case REF_N_DISCARDED: return m.discarded;
   case REF_N_TRAIL_LAST_DEADLINE:
     return m.trail_count > 0 ? m.lead_deadline[(uint16_t)(m.trail_next - 1u)] : -1;
   case REF_N_LAST_FAULT_AT: return m.last_fault_at;
