@@ -42,6 +42,7 @@ module hlsc_tb_core_monitor
   longint unsigned  traps = 0;
   longint unsigned  halts = 0;
   int unsigned      halt_cycles = 0;
+  int unsigned      halt_refused = 0;  // valid R beats refused in this halt
   int unsigned      fresh_stores = 0;  // stores retired in this cycle
   bit               was_halted = 0;
   bit               loaded = 0;
@@ -128,6 +129,7 @@ module hlsc_tb_core_monitor
     stores_retired = 0;
     writes_done    = 0;
     halt_cycles    = 0;
+    halt_refused   = 0;
     was_halted     = 1'b0;
     loaded         = 1'b0;
     ar_waiting     = 1'b0;
@@ -405,6 +407,14 @@ module hlsc_tb_core_monitor
         loaded = 1'b0;
         compare_state("after resume");
       end
+      if (!bus.halt_req) halt_refused = 0;
+      else if (bus.m_rvalid && !bus.m_rready) begin
+        halt_refused++;
+        if (halt_refused == HALT_REFUSE_LIMIT + 1)
+          tb_error($sformatf("%s: RREADY low against %0d valid beats in one halt", NAME,
+                             halt_refused));
+      end
+
       was_halted  = bus.halted;
       halt_cycles = bus.halt_req ? halt_cycles + 1 : 0;
     end

@@ -8,6 +8,7 @@ package hlsc_tb_core_pkg;
   localparam int unsigned HALT_LAG_LIMIT = 15;  // a halt request stops retirement within 16 cycles
   localparam int unsigned READS_LIMIT    = 8;   // reads accepted and not yet retired
   localparam int unsigned READS_AHEAD_LIMIT = 32;  // a load's record past the last retired one
+  localparam int unsigned HALT_REFUSE_LIMIT = 32;  // valid R beats refused over one halt
 
   // PINS SEEN BY THE MODEL
   typedef struct packed {
@@ -203,6 +204,8 @@ package hlsc_tb_core_pkg;
     local bit                halted;
     local bit                loaded;
     local int unsigned       halt_lag;
+    local int unsigned       halt_refused;   // valid R beats refused in this halt
+    local int unsigned       refused_peak;   // the most over any halt since reset
 
     // Open reads in program order, the oldest at the current boundary
     local hlsc_tb_read_t     reads[$];
@@ -300,6 +303,10 @@ package hlsc_tb_core_pkg;
     endfunction
 
     // Most reads open at once since reset
+    function int unsigned refused_in_halt_peak();
+      return refused_peak;
+    endfunction
+
     function int unsigned open_reads_peak();
       return reads_peak;
     endfunction
@@ -443,6 +450,8 @@ package hlsc_tb_core_pkg;
       halted       = 1'b0;
       loaded       = 1'b0;
       halt_lag     = 0;
+      halt_refused = 0;
+      refused_peak = 0;
       reads.delete();
       last_read    = '0;
       last_read_id = '0;
@@ -557,13 +566,28 @@ package hlsc_tb_core_pkg;
       read_ahead(pins);
       drive_read();
       drive_write();
-      out.rready = rng.chance(knobs.rready_pct);
+      drive_rready(pins);
       out.bready = rng.chance(knobs.bready_pct);
 
       if (halting && !halted && drained() && !knobs.ignore_halt) halted = 1'b1;
       out.halted      = halted;
       out.probe_sleep = sleeping;
       return out;
+    endfunction
+
+    // RREADY follows its knob, except that a halt refuses no more valid beats than the
+    // core contract allows
+    local function void drive_rready(hlsc_tb_core_in_t pins);
+      out.rready = rng.chance(knobs.rready_pct);
+      if (!pins.halt_req) begin
+        halt_refused = 0;
+        return;
+      end
+      if (halt_refused >= HALT_REFUSE_LIMIT) out.rready = 1'b1;
+      if (pins.rvalid && !out.rready) begin
+        halt_refused++;
+        if (halt_refused > refused_peak) refused_peak = halt_refused;
+      end
     endfunction
 
     local function bit drained();
