@@ -219,11 +219,14 @@ module hlsc_tb_test
   // Every record the lead retired is verified, except those still in the shim
   longint records_base;
   longint verified_base;
+  longint discarded_base;
 
   function automatic void check_all_verified(int unsigned latency);
     longint lead_records;
     longint verified;
-    lead_records = model_count(N_LEAD_RECORDS) - records_base;
+    // A record that a rollback dropped is retired again, and only that retirement is verified
+    lead_records = model_count(N_LEAD_RECORDS) - records_base -
+                   (model_count(N_DISCARDED) - discarded_base);
     verified     = model_count(N_VERIFIED) - verified_base;
     expect_that(lead_records - verified <= 2 * latency + 8,
                 $sformatf("%0d of %0d lead records verified", verified, lead_records));
@@ -291,6 +294,7 @@ module hlsc_tb_test
 `include "hlsc_tb_tests_reach.svh"
 `include "hlsc_tb_tests_closure.svh"
 `include "hlsc_tb_tests_cores.svh"
+`include "hlsc_tb_tests_halt.svh"
 
   initial begin
     rst_n = 1'b0;

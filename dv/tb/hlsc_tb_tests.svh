@@ -247,6 +247,7 @@
         sync_memory();
         records_base  = model_count(N_LEAD_RECORDS);
         verified_base = model_count(N_VERIFIED);
+        discarded_base = model_count(N_DISCARDED);
       end
     join
     expect_that(ready_first, "APB access not completed in the second cycle after reset");
@@ -1011,6 +1012,7 @@
 
     // Lockstep again to the end of the program
     verified_base = model_count(N_VERIFIED);
+    discarded_base = model_count(N_DISCARDED);
     records_base  = model_count(N_LEAD_RECORDS);
     wait_lead_at_idle(400000);
     irq.enable = 1'b0;
@@ -1227,6 +1229,7 @@
         if (!found) run_corner2_test(name, found);
         if (!found) run_closure_test(name, found);
         if (!found) run_cores_test(name, found);
+        if (!found) run_halt_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase

@@ -289,14 +289,17 @@
     finish(1000);
   endtask
 
-  // SPLIT MODE INTO THE SAFE STATE WITH FORWARDED READS OPEN
+  // SPLIT MODE INTO THE SAFE STATE WITH FORWARDED READS OPEN AT THE REQUEST
   // The trailing core keeps up to 8 reads open on a slow interconnect and never
-  // raises halted, so the resync's halt times out into the safe state while
-  // its forwarded reads are still open. They complete on the master and their
-  // answers pass back unchanged, which the model checks beat by beat.
+  // raises halted. The resync's drain waits until its forwarded reads have
+  // completed on the master and their answers have passed back unchanged,
+  // which the model checks beat by beat. Only then does the halt start, and it
+  // times out into the safe state with no forwarded read open.
   task automatic test_split_safe_state_reads();
     longint unsigned start_cycle;
     longint          reads_open;
+    longint          reads_at_request;
+    longint unsigned rise_cycle;
     load_program(load_run_program(4000));
     lead_core.knobs.reads_max  = RUN_LOADS;
     trail_core.knobs.reads_max = RUN_LOADS;
@@ -324,14 +327,23 @@
     while (trail_core.open_reads() < 2 && tb_cycle < start_cycle + 5000) cycles(1);
     trail_core.knobs.ignore_halt = 1'b1;
     reg_write(REG_CTRL, 32'h10 | MODE_SPLIT);
+    reads_at_request = model_count(N_SPLIT_READS) - model_count(N_SPLIT_READ_ANSWERS);
     start_cycle = tb_cycle;
+    while (hlsc_tb_top.lead_bus.halt_req !== 1'b1 && tb_cycle < start_cycle + 5000) cycles(1);
+    rise_cycle = tb_cycle;
     while (!safe_state && tb_cycle < start_cycle + 5000) cycles(1);
     expect_that(safe_state === 1'b1, "no safe state after the halt timeout");
     cycles(2);
     reads_open = model_count(N_SPLIT_READS) - model_count(N_SPLIT_READ_ANSWERS);
-    notes.push_back($sformatf("at the safe state %0d forwarded trailing reads open, %0d at the core",
-                              reads_open, trail_core.unanswered_reads()));
-    expect_that(reads_open >= 2, $sformatf("%0d forwarded trailing reads open at the safe state",
+    notes.push_back($sformatf("%0d forwarded trailing reads open at the request, halt %0d cycles after it, %0d open at the safe state, %0d at the core",
+                              reads_at_request, rise_cycle - start_cycle, reads_open,
+                              trail_core.unanswered_reads()));
+    expect_that(reads_at_request >= 2,
+                $sformatf("%0d forwarded trailing reads open at the request", reads_at_request));
+    expect_that(rise_cycle >= start_cycle + 500,
+                $sformatf("the halt started %0d cycles after the request, before the slow reads",
+                          rise_cycle - start_cycle));
+    expect_that(reads_open == 0, $sformatf("%0d forwarded trailing reads open at the safe state",
                                            reads_open));
 
     // Every forwarded read completes and reaches the trailing core

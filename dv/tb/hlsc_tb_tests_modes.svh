@@ -110,6 +110,7 @@
     sync_memory();
     records_base  = model_count(N_LEAD_RECORDS);
     verified_base = model_count(N_VERIFIED);
+    discarded_base = model_count(N_DISCARDED);
   endtask
 
   // RESYNC DRAIN
@@ -142,6 +143,7 @@
     expect_that(most >= 4, $sformatf("at most %0d stores buffered at a request", most));
     records_base  = model_count(N_LEAD_RECORDS);
     verified_base = model_count(N_VERIFIED);
+    discarded_base = model_count(N_DISCARDED);
     wait_lead_at_idle(400000);
     drain(96);
     read_status();
@@ -206,6 +208,7 @@
     reg_write(REG_IRQ_STATUS, 32'h1F);
     records_base  = model_count(N_LEAD_RECORDS);
     verified_base = model_count(N_VERIFIED);
+    discarded_base = model_count(N_DISCARDED);
     wait_lead_at_idle(400000);
     drain(64);
     read_status();
@@ -436,6 +439,7 @@
 
     records_base  = model_count(N_LEAD_RECORDS);
     verified_base = model_count(N_VERIFIED);
+    discarded_base = model_count(N_DISCARDED);
     wait_lead_at_idle(300000);
     drain(128);
     read_status();
