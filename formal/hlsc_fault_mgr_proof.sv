@@ -82,12 +82,14 @@ module hlsc_fault_mgr_proof
       (repl_valid && repl_info.src == FSRC_HALTTO) || (rcv_valid && rcv_info.src == FSRC_HALTTO);
 
   logic rollback_kept_q;
+  logic busy_kept_q;
   logic requested_q;  // rollback requested, recovery not yet busy
 
   always_ff @(posedge clk) begin
     safe_kept_q     <= rst_n && fm.safe;
     timeout_seen_q  <= rst_n && halt_timeout;
     rollback_kept_q <= rst_n && fm.rollback;
+    busy_kept_q     <= rst_n && rcv_busy;
     requested_q     <= rst_n && (requested_q || fm.rollback) && !rcv_busy && !rcv_safe && !fm.safe;
   end
 
@@ -99,6 +101,8 @@ module hlsc_fault_mgr_proof
       p_halt_timeout_safe : assert (!timeout_seen_q || fm.safe);
       p_rollback_pulse : assert (!(rollback_kept_q && fm.rollback));
       p_rollback_once : assert (!(requested_q && fm.rollback));
+      // A request may meet busy only in the cycle busy rises, at the start of a resync halt
+      p_rollback_not_after_busy : assert (!(busy_kept_q && fm.rollback));
     end
   end
 
@@ -106,6 +110,7 @@ module hlsc_fault_mgr_proof
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
       c_rollback : cover (fm.rollback);
+      c_rollback_as_busy_rises : cover (fm.rollback && rcv_busy && !busy_kept_q);
       c_safe_by_bucket : cover (fm.safe && !timeout_seen_q && cfg_in.mode == MODE_ROLLBACK);
       c_rollback_then_safe : cover (fm.safe && safe_kept_q && $past(fm.rollback, 2));
       c_fault_while_requested :

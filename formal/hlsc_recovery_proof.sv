@@ -1,7 +1,9 @@
 // Proof harness for the rollback time of the recovery sequencer with cores that halt in time.
 module hlsc_recovery_proof
   import hlsc_pkg::*;
-(
+#(
+    parameter int unsigned HALT_BOUND = 16  // halt request to halted, assumed of both cores
+) (
     input logic                  clk,
     input logic                  rst_n,
     input mode_e                 mode,
@@ -23,15 +25,17 @@ module hlsc_recovery_proof
     input logic      [      1:0] rp_left_miss,
     input logic      [      1:0] rp_left_more,
     input logic      [      7:0] port_reads,
+    input logic                  resync_req,
+    input logic                  fwd_open,
     input logic                  lead_halted,
     input logic                  trail_halted
 );
 
   localparam int unsigned DECIDE_BOUND = 3;  // fault to both halt requests
-  localparam int unsigned HALT_BOUND = 16;  // halt request to halted, assumed of both cores
   localparam int unsigned FLUSH_BOUND = 3;  // both halted to the first load cycle
   localparam int unsigned LOAD_CYCLES = 21;
   localparam int unsigned RELEASE_CYCLES = 2;  // halt request low to halted low
+  localparam int unsigned TAKE_BOUND = 5;  // rollback request to rb_active, cores released
   // The fault reaches the fault manager one cycle before its rollback decision
   localparam int unsigned TOTAL_BOUND = DECIDE_BOUND + HALT_BOUND + FLUSH_BOUND + LOAD_CYCLES - 1;
 
@@ -74,7 +78,8 @@ module hlsc_recovery_proof
   assign fm.ff_valid             = 1'b0;
   assign fm.ff                   = '0;
   assign fm.bucket               = '0;
-  assign ctl.resync_req          = 1'b0;
+  assign ctl.resync_req          = resync_req;
+  assign rcv.fwd_open            = fwd_open;
   assign ctl.port_reads          = port_reads;
   assign fence.shim_full         = shim_full;
   assign fence.sb_full           = sb_full;
@@ -210,8 +215,58 @@ module hlsc_recovery_proof
     end
   end
 
+  // EVERY REQUEST TAKEN
+  // A request that the fault manager can make, with the recovery neither busy nor safe in
+  // the cycle before, starts a rollback. This covers a request in the first cycle of a
+  // resync halt, from a fault in the last drain cycle.
+  logic free_q;  // recovery neither busy nor safe, and no request, in the last cycle
+  logic owed_q;
+  age_t owed_age_q;
+  logic owes;
+
+  assign owes = rollback && free_q;
+
+  always_ff @(posedge clk) begin
+    free_q <= rst_n && !rcv.busy && !rcv.safe && !rollback;
+    if (!rst_n) begin
+      owed_q     <= 1'b0;
+      owed_age_q <= '0;
+    end else if (owed_q && ctl.rb_active) begin
+      owed_q <= 1'b0;
+    end else if (!owed_q && owes) begin
+      owed_q     <= 1'b1;
+      owed_age_q <= age_t'(1);
+    end else if (owed_q && owed_age_q != '1) begin
+      owed_age_q <= owed_age_q + 1'b1;
+    end
+  end
+
+  // A split-mode resync halt starts with no trailing read presented or forwarded and open
+  logic rise_q;
+
+  always_ff @(posedge clk) rise_q <= lead_halt_req;
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      p_rollback_taken : assert (!owed_q || ctl.rb_active || owed_age_q < age_t'(TAKE_BOUND));
+    end
+  end
+
+  logic fwd_open_q;
+
+  always_ff @(posedge clk) fwd_open_q <= fwd_open;
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n && mode == MODE_SPLIT && ctl.rs_active && lead_halt_req && !rise_q) begin
+      p_split_halt_no_read : assert (!fwd_open_q);
+    end
+  end
+
   // TRAFFIC
   always_ff @(posedge clk) begin
+    if (started_q && rst_n && !owed_q && owes) begin
+      c_resync_halt_taken : cover (ctl.rs_active && lead_halt_req && !rise_q);
+    end
     if (started_q && rst_n && watching_q) begin
       c_resumed_late : cover (since_q == age_t'(TOTAL_BOUND - 1) && !lead_halt_req);
       c_halted_late : cover (&halted && !both_seen_q && halt_age_q == age_t'(HALT_BOUND));
