@@ -491,3 +491,51 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``test_open_reads_fault_l8``, ``test_open_reads_fault_l256``, fault-manager proof
        (``p_rollback_pulse``, ``p_rollback_once``)
      - passes
+   * - DR-resync-1
+     - A transient fault that reaches the fault manager in the last cycle of a resync drain
+       gives its rollback request in the first cycle of the resync halt, when the sequencer
+       already shows busy. The sequencer ignored it there, so the resync completed as if
+       nothing had happened. The fault was counted in its bucket and recorded as the first
+       fault, but neither rolled back nor counted in STAT_ROLLBACK. At the top level a wrong
+       trailing read cannot be checked that late, because the drain ends only once the
+       trailing core has retired up to ``lead_last`` and every load-queue entry has been
+       served, so a later wrong read waits for an entry that no lead read fills.
+     - medium, missed recovery
+     - A rollback request in the first cycle of a resync halt turns that halt into the
+       rollback's halt, with discard from the next cycle and the rollback time counted from
+       the fault. The resync request stays pending and runs after the replay. The fault
+       manager checker now allows a request in the cycle busy rises, and the recovery
+       checker asserts that such a request turns the halt into a rollback.
+     - ``unit_recovery_drain_fault`` (load-address fault in the last drain cycle, shown by
+       ``halt_next`` high with ``drain``), ``unit_recovery_drain_fault_early``, recovery
+       proof (``p_rollback_taken``), fault-manager proof (``p_rollback_not_after_busy``)
+     - passes
+   * - DR-resync-2
+     - In a split-mode resync the halt started while the trailing core still had a
+       forwarded read open. A read to a device slower than about 64 cycles kept the
+       trailing core from halting and raised a halt timeout, which is permanent and set the
+       safe state on a legal mode change.
+     - high, safe state without a fault
+     - In split mode the drain also waits until no trailing read is presented and every
+       forwarded read has had its last beat taken (``fwd_open`` from the load replicator).
+       The halt then starts with no forwarded read open and is timed as before. The model
+       checks that no forwarded read is open when a split-mode resync halt rises.
+       ``test_split_safe_state_reads`` now expects its slow reads to finish before the halt
+       and none to be open at the safe state.
+     - ``test_split_resync_slow_read`` (a 200-cycle trailing read sent in the cycle before
+       the CTRL write), ``test_split_safe_state_reads``, recovery proof
+       (``p_split_halt_no_read``)
+     - passes
+   * - DR-resync-3
+     - The core contract did not bound how long a core may hold RREADY low during a halt.
+       Each refused beat delays ``halted`` by a cycle, and a test whose cores refused beats
+       for 60 cycles of a halt measured an 89-cycle rollback. A longer hold raises a halt
+       timeout.
+     - medium, documentation and rollback time
+     - The contract allows at most 32 cycles of a halt with RVALID high and RREADY low. The
+       rollback budget gives H <= 16 + 32 = 48 and a rollback of at most 75 cycles. The core
+       monitor flags a 33rd refused beat, and the core models keep the bound.
+     - ``test_rollback_rready_bound`` (both cores refuse 32 beats, 65 cycles measured),
+       recovery proof task ``prove_rready`` (75 cycles with cores halted within 48 cycles),
+       core monitor check in every test
+     - passes
