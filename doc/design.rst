@@ -645,14 +645,12 @@ reaches the fault manager, to the first cycle in which both cores run again.
 
 Local answers to open reads take place inside H, one beat a cycle from h + 2 at the latest,
 so a slow device read adds nothing. R is the number of halt cycles in which a core holds
-RREADY low against a valid beat. A core that keeps the contract stops retiring within 16
-cycles and takes each answer as it comes, so its last answer is taken by h + 9 (eight open
-reads from h + 2) and it is halted within 16 cycles. Each refused beat moves the rest of its
-answers, and so its ``halted``, one cycle later, which gives H <= 16 + R. The contract
-bounds R at 32, so H <= 48 and the rollback takes at most 27 + 48 = 75 cycles, half the
-limit of 150. H also stays 15 cycles below the halt timeout at 63, so a core that keeps the
-contract never sets the safe state. Before the bound, a test whose cores refused beats for
-60 cycles of a halt measured 89 cycles. The measured phases of ``test_rollback_worst`` are 2,
+RREADY low against a valid beat. With R = 0 a core that keeps the contract stops retiring
+within 16 cycles, takes its last answer by h + 9 (eight open reads from h + 2) and is halted
+within 16 cycles. Each refused beat moves the rest of its answers, and so its ``halted``,
+one cycle later, which gives H <= 16 + R. The contract bounds R at 32, so H <= 48 and the
+rollback takes at most 27 + 48 = 75 cycles, half the limit of 150. H also stays 15 cycles
+below the halt timeout at 63, so such a rollback never times out. The measured phases of ``test_rollback_worst`` are 2,
 15, 3 (flush and the first load cycle), 21 and 1, for 42 cycles.
 
 Clock and reset

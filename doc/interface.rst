@@ -1327,10 +1327,9 @@ is set and no rollback or replay is running:
 
 The drain takes about L cycles plus the time to answer the open reads and released stores.
 There is no fixed bound, but the halt is still timed. Because no forwarded trailing read is
-open when ``halt_req`` rises, a split-mode resync halt never waits for a device read, and a
-trailing core that keeps the core contract halts within the halt timeout. Forwarded
-trailing writes are not waited for in the drain. A trailing store whose write is still
-unanswered at the rise counts against the halt timeout.
+open when ``halt_req`` rises, a split-mode resync halt never waits for a device read.
+Forwarded trailing writes are not waited for in the drain, so a trailing store whose write
+is still unanswered at the rise counts against the halt timeout.
 
 A transient fault found during the drain starts a rollback instead, and the resync runs
 after that rollback and its replay. This includes a fault that reaches the fault manager
