@@ -421,6 +421,7 @@ static struct {
   uint32_t lead_irq_or;
   int lead_nmi_or;
   int64_t events_logged;
+  int64_t event_pairs;       /* lead cycles that logged two events */
   int64_t events_delivered;
 
   /* Interrupt inputs and presentation */
@@ -1287,6 +1288,7 @@ static void event_log(uint16_t seq, int kind, uint32_t lines, int nmi) {
           m.evt_count);
     return;
   }
+  if (m.events_logged > 0 && m.evt_record_cycle == m.cycle) m.event_pairs++;
   ev = &m.evt[m.evt_count++];
   memset(ev, 0, sizeof *ev);
   ev->seq = seq;
@@ -3529,6 +3531,7 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_HALT_READS_BEFORE2: return m.halt_reads[1][0];
   case REF_N_HALT_READS_BEFORE1: return m.halt_reads[1][1];
   case REF_N_HALT_READS_AT: return m.halt_reads[1][2];
+  case REF_N_EVENT_PAIRS: return m.event_pairs;
   case REF_N_TRAIL_LAST_DEADLINE:
     return m.trail_count > 0 ? m.lead_deadline[(uint16_t)(m.trail_next - 1u)] : -1;
   case REF_N_LAST_FAULT_AT: return m.last_fault_at;

@@ -147,6 +147,7 @@ enum hlsc_ref_counter {
   REF_N_HALT_READS_BEFORE2,     /* the same for ordinary lead reads */
   REF_N_HALT_READS_BEFORE1,
   REF_N_HALT_READS_AT,
+  REF_N_EVENT_PAIRS,            /* lead cycles that logged two events */
   REF_N_COUNT
 };
 

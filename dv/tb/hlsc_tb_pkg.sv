@@ -135,7 +135,8 @@ package hlsc_tb_pkg;
     N_HALT_SE_READS_AT,
     N_HALT_READS_BEFORE2,
     N_HALT_READS_BEFORE1,
-    N_HALT_READS_AT
+    N_HALT_READS_AT,
+    N_EVENT_PAIRS
   } counter_e;
 
   // INTERRUPT STIMULUS

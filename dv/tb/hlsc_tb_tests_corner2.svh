@@ -164,6 +164,88 @@
     finish(1500);
   endtask
 
+  // WAKE AND TRAP IN ONE LEAD CYCLE
+  // Each turn is `wfi; csrsi mstatus, MIE` with line 0 enabled and high. The
+  // lead wakes one cycle after it sees the line, so it retires the enable in
+  // slot 0 and the IRQ trap in slot 1 of one cycle, which logs the wake event
+  // and the IRQ event together. The handler clears mstatus.MPIE before its
+  // MRET, so the next turn starts with the interrupts disabled again.
+  function automatic hlsc_tb_asm wake_trap_program(int unsigned turns);
+    hlsc_tb_asm image;
+    image = new();
+    image.org(IMAGE_BASE);
+    image.j("init");
+    image.org(TRAP_VECTOR);
+    image.label("trap");
+    image.csrc(CSR_MSTATUS, T5);
+    image.mret();
+
+    image.label("init");
+    image.la(T0, "trap");
+    image.csrw(CSR_MTVEC, T0);
+    image.li(S0, RAM_WINDOW);
+    image.li(T5, 32'd1 << MSTATUS_MPIE_BIT);
+    image.li(T0, 32'd1 << IRQ_CAUSE[0]);
+    image.csrw(CSR_MIE, T0);
+    image.li(T1, 3000);
+    image.label("settle");
+    image.addi(T1, T1, -1);
+    image.bnez(T1, "settle");
+    for (int unsigned turn = 0; turn < turns; turn++) begin
+      image.wfi();
+      image.csrrsi(ZERO, CSR_MSTATUS, 5'(1 << MSTATUS_MIE_BIT));
+    end
+    image.li(S3, 300);
+    image.label("count");
+    image.addi(A0, A0, 1);
+    image.sw(A0, S0, 0);
+    image.addi(S3, S3, -1);
+    image.bnez(S3, "count");
+    emit_idle(image);
+    return image;
+  endfunction
+
+  // The trailing core retires every record L - 3 cycles after the lead, the
+  // largest lag that the cut-off allows at an interrupt event.
+  task automatic test_wake_trap_pairs(mode_e mode);
+    hlsc_tb_irq_knobs irq;
+    int unsigned      latency;
+    int unsigned      turns;
+    latency = 8;
+    turns   = 64;
+    load_program(wake_trap_program(turns));
+    hlsc_ref_expect_no_faults(1);
+    quiet_irq_lines();
+    irq = get_irq_knobs();
+    lead_core.knobs.full_rate();
+    lead_core.knobs.wake_delay = 1;
+    trail_core.knobs.full_rate();
+    trail_core.pace_behind(lead_core, latency - 3);
+    start();
+    resync(latency, mode);
+    irq.lines           = 4'b0001;
+    irq.raise_per_mille = 1000;
+    wait_lead_at_idle(40000);
+    drain(latency);
+    read_status();
+    check_all_verified(latency);
+    check_memory();
+    expect_that(model_count(N_EVENTS) == 2 * turns,
+                $sformatf("%0d events logged, expected %0d wakes and %0d IRQs",
+                          model_count(N_EVENTS), turns, turns));
+    expect_that(model_count(N_EVENT_PAIRS) == turns,
+                $sformatf("%0d lead cycles logged two events, expected %0d",
+                          model_count(N_EVENT_PAIRS), turns));
+    // The trap record waits one cycle behind the wake record, so it lags by L - 2
+    expect_that(model_count(N_MAX_LAG) >= latency - 2,
+                $sformatf("the trailing core lagged at most %0d cycles, %0d expected",
+                          model_count(N_MAX_LAG), latency - 2));
+    expect_no_fault();
+    notes.push_back($sformatf("%0d lead cycles logged a wake and an IRQ event",
+                              model_count(N_EVENT_PAIRS)));
+    finish(1000);
+  endtask
+
   // REPLAY FROM BEFORE A FULL LOG OF WAKE EVENTS
   // The lead wakes one cycle after its wake condition shows. The trailing
   // copy of the record before the first loop WFI is corrupted, so the replay
@@ -304,6 +386,8 @@
     case (name)
       "test_wfi_loop_l8":
         fork test_wfi_loop(kind, mode == "rollback" ? MODE_ROLLBACK : MODE_DETECT); join
+      "test_wake_trap_pairs_l8":
+        fork test_wake_trap_pairs(mode == "rollback" ? MODE_ROLLBACK : MODE_DETECT); join
       "test_replay_wake_log_full": fork test_replay_wake_log_full(); join
       "test_wfi_mret_nmi":         fork test_wfi_mret_nmi($test$plusargs("MASKED")); join
       default:                     known = 1'b0;
