@@ -121,7 +121,7 @@ module hlsc_irq_sync_proof
   logic [IRQ_W-1:0] event_lines;
 
   // The pointer difference is taken at pointer width, so that it wraps with the pointers
-  assign appended  = dut.tail_next - dut.tail_q;
+  assign appended  = dut.u_log.tail_next - dut.u_log.tail_q;
   assign delivered = dut.trail_advance;
 
   always_ff @(posedge clk) begin
@@ -131,10 +131,10 @@ module hlsc_irq_sync_proof
     end else begin
       pending_q <= pending_q + num_t'(appended) - num_t'(delivered);
       if (!tracked_q) begin
-        if (track && dut.append_count != '0 && !dut.overflow) begin
+        if (track && dut.u_log.append_count != '0 && !dut.u_log.overflow) begin
           tracked_q <= 1'b1;
-          ahead_q   <= pending_q - num_t'(delivered) + num_t'(dut.append_count) - num_t'(1);
-          event_q   <= dut.append_evt[dut.append_count[1]];
+          ahead_q   <= pending_q - num_t'(delivered) + num_t'(dut.u_log.append_count) - num_t'(1);
+          event_q   <= dut.u_log.append_evt[dut.u_log.append_count[1]];
         end
       end else if (delivered) begin
         if (ahead_q == '0) tracked_q <= 1'b0;
@@ -148,13 +148,13 @@ module hlsc_irq_sync_proof
   logic due;  // the tracked event is next for the trailing core
   logic driven;
 
-  assign occupancy = dut.tail_q - dut.head_q;
+  assign occupancy = dut.u_log.tail_q - dut.u_log.head_q;
   assign due       = tracked_q && ahead_q == '0;
   assign driven    = event_q.kind == EVT_NMI ? trail_nmi : trail_irq == event_q.lines;
 
   always_comb begin
     if (started_q && rst_n) begin
-      p_no_overflow : assert (!dut.overflow);
+      p_no_overflow : assert (!dut.u_log.overflow);
       p_occupancy : assert (occupancy <= ptr_t'(LOG_MAX));
       p_held_before : assert (!tracked_q || due || seq_at_or_before(trail_fence_seq, event_q.seq));
       p_retire_delivered :
@@ -185,7 +185,8 @@ module hlsc_irq_sync_proof
         wraps_q <= wraps_q + 2'd1;
 
       // The head moves by two at most, so every change of its wrap bit is one wrap
-      if (dut.head_next[$clog2(DEPTH)] != dut.head_q[$clog2(DEPTH)] && head_wraps_q != 2'd3)
+      if (dut.u_log.head_next[$clog2(DEPTH)] != dut.u_log.head_q[$clog2(DEPTH)] &&
+          head_wraps_q != 2'd3)
         head_wraps_q <= head_wraps_q + 2'd1;
     end
   end

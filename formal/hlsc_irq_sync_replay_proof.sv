@@ -175,10 +175,10 @@ module hlsc_irq_sync_replay_proof
       tracked_q <= 1'b0;
       kept_q    <= 1'b0;
     end else begin
-      if (!tracked_q && !rolled_q && phase_q == PH_RUN && track && dut.append_count != '0 &&
-          !dut.overflow) begin
+      if (!tracked_q && !rolled_q && phase_q == PH_RUN && track && dut.u_log.append_count != '0 &&
+          !dut.u_log.overflow) begin
         tracked_q <= 1'b1;
-        event_q   <= dut.append_evt[dut.append_count[1]];
+        event_q   <= dut.u_log.append_evt[dut.u_log.append_count[1]];
       end
       if (phase_q == PH_FLUSH) begin
         kept_q <= tracked_q && !seq_at_or_before(event_q.seq + 1'b1, ver_last_q);
@@ -188,8 +188,8 @@ module hlsc_irq_sync_replay_proof
 
   // A lead that leaves the logged path ends the replay in the cycle its record reaches the
   // walk, and its fence is already open then, so that cycle is not checked.
-  assign due = kept_q && dut.replay_q && dut.walk_replay && phase_q inside {PH_REPLAY, PH_END} &&
-      seq_before(lead_last_q, event_q.seq + 1'b1);
+  assign due = kept_q && dut.u_log.replay_q && dut.u_log.walk_replay &&
+      phase_q inside {PH_REPLAY, PH_END} && seq_before(lead_last_q, event_q.seq + 1'b1);
   assign lead_driven = event_q.kind == EVT_NMI ? lead_nmi : lead_irq == event_q.lines;
   assign retires_next = (lead_valid[0] && lead_recs[0].seq == event_q.seq + 1'b1) ||
       (lead_valid[1] && lead_recs[1].seq == event_q.seq + 1'b1);
@@ -197,11 +197,11 @@ module hlsc_irq_sync_replay_proof
   // PROPERTIES
   ptr_t occupancy;
 
-  assign occupancy = dut.tail_q - dut.head_q;
+  assign occupancy = dut.u_log.tail_q - dut.u_log.head_q;
 
   always_comb begin
     if (started_q && rst_n) begin
-      p_no_overflow : assert (!dut.overflow);
+      p_no_overflow : assert (!dut.u_log.overflow);
       p_occupancy : assert (occupancy <= ptr_t'(LOG_MAX));
       p_lead_held :
       assert (!due || (lead_fence_en_q && (seq_at_or_before(lead_fence_seq_q, event_q.seq) ||
@@ -218,7 +218,7 @@ module hlsc_irq_sync_replay_proof
 
   always_ff @(posedge clk) begin
     if (!rst_n) opened_q <= '0;
-    else if (dut.replay_q && lead_fence_en_q && lead_valid[0] && lead_recs[0].seq ==
+    else if (dut.u_log.replay_q && lead_fence_en_q && lead_valid[0] && lead_recs[0].seq ==
              lead_fence_seq_q && opened_q != 2'd3) begin
       opened_q <= opened_q + 2'd1;
     end

@@ -19,6 +19,7 @@ rtl/hlsc_shadow_if.sv
 rtl/hlsc_fm_if.sv
 rtl/hlsc_werr_if.sv
 rtl/hlsc_ctl_if.sv
+rtl/hlsc_evt_if.sv
 syn/asap7/hlsc_ram_1r1w.sv
 rtl/hlsc_sync.sv
 rtl/hlsc_trace_in.sv
@@ -38,6 +39,7 @@ rtl/hlsc_load_repl_queue.sv
 rtl/hlsc_load_repl_log.sv
 rtl/hlsc_load_repl_wr.sv
 rtl/hlsc_load_repl.sv
+rtl/hlsc_irq_log.sv
 rtl/hlsc_irq_sync.sv
 rtl/hlsc_recovery.sv
 rtl/hlsc_fault_mgr.sv

@@ -1,8 +1,7 @@
 // Checker binding for the interrupt synchronizer.
 bind hlsc_irq_sync hlsc_irq_sync_chk #(
     .EVT_DEPTH(EVT_DEPTH),
-    .PTR_W    (PTR_W),
-    .WINDOW   (WINDOW)
+    .PTR_W    (PTR_W)
 ) u_irq_sync_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -35,23 +34,21 @@ bind hlsc_irq_sync hlsc_irq_sync_chk #(
     .trail_nmi        (trail_nmi),
     .trail_fence_en   (trail_fence_en),
     .trail_fence_seq  (trail_fence_seq),
-    .log_q            (log_q),
-    .log_nmi_q        (log_nmi_q),
-    .window_q         (window_q),
-    .head_q           (head_q),
+    .log_q            (evt.entries),
+    .log_nmi_q        (evt.entry_nmi),
+    .head_q           (evt.head),
     .tptr_q           (tptr_q),
-    .mptr_q           (mptr_q),
+    .mptr_q           (evt.mptr),
     .rptr_q           (rptr_q),
-    .tail_q           (tail_q),
-    .replay_q         (replay_q),
-    .wfi_q            (wfi_q),
+    .tail_q           (evt.tail),
+    .replay_q         (evt.replay),
+    .wfi_q            (evt.wfi),
     .tstep_q          (tstep_q),
     .lstep_q          (lstep_q),
-    .overflow         (overflow),
-    .dropping         (dropping),
+    .dropping         (evt.replay && !evt.walk_replay),
     .nmi_edge         (nmi_edge),
     .nmi_taken        (nmi_taken),
-    .nmi_dropped      (nmi_dropped),
+    .nmi_dropped      (evt.nmi_dropped),
     .nmi_count_q      (nmi_count_q),
     .full_hold        (full_hold)
 );

@@ -1,4 +1,4 @@
-// Assertions on the event log pointers, the event delivery, the NMI count and the trailing fence.
+// Assertions on the log pointers, the event delivery, the NMI count and the trailing fence.
 module hlsc_irq_sync_chk
   import hlsc_pkg::*;
 #(
@@ -6,8 +6,7 @@ module hlsc_irq_sync_chk
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned EVT_DEPTH = hlsc_pkg::EVT_DEPTH,
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned PTR_W     = $clog2(EVT_DEPTH) + 1,
-    parameter int unsigned WINDOW    = 3
+    parameter int unsigned PTR_W     = $clog2(EVT_DEPTH) + 1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -42,7 +41,6 @@ module hlsc_irq_sync_chk
     input logic      [SEQ_W-1:0] trail_fence_seq,
     input hlsc_evt_t             log_q            [EVT_DEPTH],
     input logic      [EVT_DEPTH-1:0] log_nmi_q,
-    input hlsc_evt_t             window_q         [   WINDOW],
     input logic      [PTR_W-1:0] head_q,
     input logic      [PTR_W-1:0] tptr_q,
     input logic      [PTR_W-1:0] mptr_q,
@@ -52,7 +50,6 @@ module hlsc_irq_sync_chk
     input logic                  wfi_q,
     input logic                  tstep_q,
     input logic                  lstep_q,
-    input logic                  overflow,
     input logic                  dropping,
     input logic                  nmi_edge,
     input logic                  nmi_taken,
@@ -134,9 +131,6 @@ module hlsc_irq_sync_chk
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) count <= PTR_W'(EVT_DEPTH));
 
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
-
   a_pointer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       trail_dist <= match_dist && match_dist <= lead_dist && lead_dist <= count);
@@ -155,14 +149,6 @@ module hlsc_irq_sync_chk
   a_no_record_at_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush |-> lead_valid == '0 && lead_peek_valid == '0);
-
-  // The flops in front of the match must hold the entries at the match pointer
-  for (genvar k = 0; k < WINDOW; k++) begin : g_window
-    a_window_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        replay_q && (mptr_q + PTR_W'(k)) != tail_q |->
-        window_q[k] == log_q[mptr_q[PTR_W-2:0] + (PTR_W-1)'(k)]);
-  end
 
   // TRAILING DELIVERY
   a_trail_line_only_in_delivery :

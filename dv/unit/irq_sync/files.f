@@ -5,9 +5,13 @@ rtl/hlsc_rec_if.sv
 rtl/hlsc_verify_if.sv
 rtl/hlsc_fence_if.sv
 rtl/hlsc_ctl_if.sv
+rtl/hlsc_evt_if.sv
 rtl/hlsc_sync.sv
+rtl/hlsc_irq_log.sv
 rtl/hlsc_irq_sync.sv
+rtl/chk/hlsc_irq_log_chk.sv
 rtl/chk/hlsc_irq_sync_chk.sv
+rtl/chk/hlsc_irq_log_bind.sv
 rtl/chk/hlsc_irq_sync_bind.sv
 rtl/chk/hlsc_irq_sync_proof_chk.sv
 rtl/chk/hlsc_irq_sync_proof_bind.sv

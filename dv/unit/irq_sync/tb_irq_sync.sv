@@ -393,7 +393,7 @@ module tb_irq_sync;
     // after a WFI and has seen a line already. The occupancy is read from the design,
     // because the model does not follow verification entry by entry.
     if (mode != MODE_SPLIT && u_dut.lstep_q == 1'b0 &&
-        4'(u_dut.tail_q - u_dut.head_q) >= 4'(EVT_MASK_AT) &&
+        4'(u_dut.u_log.tail_q - u_dut.u_log.head_q) >= 4'(EVT_MASK_AT) &&
         !(wfi_open && ((wfi_lines | lines_prev) != '0 || nmi_prev))) begin
       full_cycles++;
       if (lead_irq != '0 || lead_nmi) fail("lead lines presented with the log nearly full");
