@@ -52,7 +52,8 @@ Block overview
      - Two-entry skid buffer per channel, four-entry write order.
      - 1, lead R 0
    * - ``hlsc_irq_sync``
-     - Synchronizers, lead presentation, event log, delivery, trailing fence.
+     - Synchronizers, lead presentation, delivery, trailing fence. Holds the event log
+       (``hlsc_irq_log``).
      - Eight 23-bit events, pointers, latches.
      - sync 2, output 1
    * - ``hlsc_recovery``
@@ -384,8 +385,14 @@ and one in the lead port. In lockstep the lead side takes its responses at once,
 Interrupt synchronizer
 ----------------------
 
-``hlsc_irq_sync`` holds the synchronizers, the lead presentation, the event log and the
-event delivery, and computes the trailing fence.
+``hlsc_irq_sync`` holds the synchronizers, the lead presentation and the event delivery to
+both cores, and computes the trailing fence. The event log with its replay match is a unit of
+its own, ``hlsc_irq_log``, instantiated inside the synchronizer and reached through
+``hlsc_evt_if``. The log side (modport ``log``) shows the entries, the pointers it owns and
+the outcome of the walk over the lead records of the cycle. The delivery side (modport
+``dlv``) returns the trailing pointer and the lines and NMI presented to the lead, which the
+log needs to free entries and to build wake events. The log also drives the replay reports
+on ``rcv_bus`` and ``evt_valid`` and ``evt`` on ``ctl_bus``.
 
 Presentation. A line reaches ``lead_irq`` through two synchronizer flops and one output
 register, and line 4 is IRQ_STATUS.WERR. A synchronized NMI edge raises a two-bit pending
@@ -403,7 +410,8 @@ can still log two events, a wake record in slot 0 followed by a trap in slot 1.
 
 Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
 (leaves at verification), tptr (next for the trailing core), mptr (next to match in a
-replay), rptr (next to deliver to the replaying lead) and tail. The lead records of a cycle
+replay), rptr (next to deliver to the replaying lead) and tail. The log unit owns head, mptr
+and tail, and the delivery owns tptr and rptr. The lead records of a cycle
 are walked in slot order. An IRQ or NMI trap record numbered S + 1 appends an event at S. A
 WFI followed by a record that is not an interrupt trap appends a wake event with the OR of
 the lines presented to the lead in between. A flop beside each entry (``log_nmi_q``) marks
@@ -420,10 +428,11 @@ again, or opens for the next event at once when the core already stands at it. T
 trailing core only gets events that the lead has passed. It needs two cycles for each
 event, and the lead's event cycles are at least two cycles apart, so the lag stays constant
 from one event to the next. The slack at S is L - 3 cycles, as the specification states.
-The argument does not cover two events logged in one lead cycle, which take the trailing
-core three cycles. A loop that logs such a pair in every iteration (a WFI with the
-interrupts disabled, then an enable, under a line that is taken again at once) has not
-been analysed or tested for its cut-off.
+Two events logged in one lead cycle (a wake event at S and a trap at S + 1) take the
+trailing core three cycles. The WFI at S always retires in an earlier lead cycle than the
+pair, and the event hold takes the cycle after it, so a loop that logs such a pair in every
+iteration costs the lead three cycles per pair as well. A trailing core that lags by L - 3
+retires the trap record L - 2 cycles after the lead, one cycle inside its cut-off.
 
 Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
 a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence

@@ -491,3 +491,28 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``test_open_reads_fault_l8``, ``test_open_reads_fault_l256``, fault-manager proof
        (``p_rollback_pulse``, ``p_rollback_once``)
      - passes
+   * - DR-irqsplit-1
+     - One lead cycle can log two events, a wake event in slot 0 and an IRQ trap in slot 1.
+       The cut-off argument counted one event per lead cycle, and a loop that logs such a
+       pair in every iteration (a WFI with the interrupts disabled, then an enable, under a
+       line that stays high) had not been tested at L = 8.
+     - low, untested corner
+     - No design change was needed. The WFI retires in a lead cycle before the pair and
+       the event hold takes the cycle after it, so the lead spends three cycles per pair, as
+       many as the trailing core needs. A trailing core at L - 3 retires the trap record
+       L - 2 cycles after the lead. The specification now says why the pair keeps the slack.
+     - ``test_wake_trap_pairs_l8_detect``, ``test_wake_trap_pairs_l8_rollback`` (64 pairs,
+       trailing core at L - 3, both legs)
+     - passes
+   * - DR-irqsplit-2
+     - ``hlsc_irq_sync`` held 669 lines of logic, above the limit of about 600 for one
+       unit.
+     - low, maintainability
+     - The event log and its replay match moved to ``hlsc_irq_log`` (371 lines), which the
+       synchronizer (382 lines) instantiates and reaches through ``hlsc_evt_if``. The
+       overflow and match-window assertions moved to ``hlsc_irq_log_chk``, and the mutant
+       rows of the log follow their statements.
+     - every ``unit_irq_sync`` and ``unit_irq_replay`` test, the interrupt, NMI, WFI, replay
+       and event top-level tests, formal tasks of ``irq_sync`` and ``irq_replay``, mutants
+       M02 to M04 and M22 to M24
+     - passes

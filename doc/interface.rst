@@ -583,11 +583,10 @@ lead fence holds the lead for one cycle after every record that logs an event (s
 so this slack does not shrink from one event to the next.
 
 A lead cycle that logs two events, a wake event at S and an IRQ or NMI event at S + 1, keeps
-this slack. The WFI at S was retired in an earlier lead cycle than S + 1, because a lead
-that wakes at once retires S + 1 next to its WFI and takes the trap in the next cycle. A
-trailing core that retires S no more than L - 3 cycles after the lead therefore retires
-S + 1 no more than L - 3 cycles, and S + 2 no more than L - 2 cycles, after the lead cycle
-of the pair.
+this slack. Records S + 1 and S + 2 fill both slots of that cycle, so the WFI at S was
+retired in an earlier lead cycle. A trailing core that retires S no more than L - 3 cycles
+after the lead therefore retires S + 1 no more than L - 3 cycles, and S + 2 no more than
+L - 2 cycles, after the lead cycle of the pair.
 
 Outcomes, checked in this order for each record:
 
