@@ -350,7 +350,7 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 414, 414
      - 72
      - 0
-     - 8
+     - 6
      - proved
    * - ``hlsc_checkpoint``
      - 6,129
@@ -513,13 +513,13 @@ any miss, on a missing report and on a figure that it cannot read.
      - 0
    * - ``hlsc_irq_sync``
      - 3,840
-     - 4,331
-     - 534.8
-     - 151.5
-     - 21.7
-     - 661.7
-     - 9.5
-     - 4,567 (0)
+     - 4,321
+     - 532.7
+     - 142.4
+     - 27.9
+     - 655.2
+     - 8.4
+     - 4,557 (0)
      - 0
    * - ``hlsc_checkpoint``
      - 6,129
@@ -574,7 +574,7 @@ any miss, on a missing report and on a figure that it cannot read.
 
 Cells after layout include the port, hold and clock-tree buffers, and leave out fillers and
 taps. Slacks are worst slacks, and the total negative slack is 0 ps in every routed unit.
-The closest paths are setup at WC in the interrupt synchronizer (151.5 ps) and hold at BC
+The closest paths are setup at WC in the interrupt synchronizer (142.4 ps) and hold at BC
 in the store buffer (5.4 ps).
 
 Every row comes from ``make pnr-<unit>``, the target that ``make pnr`` runs for each unit,
@@ -585,6 +585,9 @@ RTL, two at a time with ``PNR_CORES=2``, in 3 to 9 minutes each. ``report.py`` o
 reported every one met. ``syn/changed_units.py`` lists the units whose code, or the package
 items that they use, differ from a given revision, and it found no change in the other six,
 whose rows are from the previous runs. ``make pnr`` over all twelve was not run again.
+The interrupt synchronizer was laid out and proved once more after its event log moved into
+the submodule ``hlsc_irq_log``. Its synthesized cells and registers are unchanged, and its row
+is from that run.
 
 Register files
 ~~~~~~~~~~~~~~
