@@ -344,15 +344,18 @@ matching read is answered from it, waiting for the fill if needed, and the entry
 new load-queue index. A miss or the end of the replay drops the remaining entries. An entry
 whose response is still due becomes an orphan, and its slot is not reused until the
 response arrives. The read that misses is a new read in the same cycle. It takes the entry
-at the replay pointer, which the drop turns into the tail, as soon as that entry has its
-response, so the lead port never holds a missed read for the drop.
+at the replay pointer, which the drop turns into the tail, as soon as that entry is filled,
+so the lead port never holds a missed read for the drop. The lead port chooses between this
+room and the ordinary one itself, because a choice made here would run from the lead's
+ARADDR through this unit back to its ARREADY. A response that arrives in the cycle of the
+miss is therefore used one cycle later, from the filled flag.
 
 Trailing writes and split mode. Trailing writes are assembled by their own
 ``hlsc_wr_capture``. In lockstep they are answered OKAY and dropped. In split mode legal
 trailing reads and writes go to the mux on ``split_axi`` and illegal ones are answered here.
-Local answers and forwarded transfers are not mixed in flight (at most 15 forwarded reads
-and 8 forwarded writes), so the answers of one ID stay in order. A trailing read is
-forwarded only when its handshake falls outside a halt. When discard rises, the complete
+Local answers and forwarded transfers are not mixed in flight (at most 8 forwarded reads,
+the port's limit, and 8 forwarded writes), so the answers of one ID stay in order. A
+trailing read is forwarded only when its handshake falls outside a halt. When discard rises, the complete
 writes in the capture queue (``done_count``) are counted, and these writes are still
 forwarded, so a write that completed before the safe state reaches the interconnect.
 

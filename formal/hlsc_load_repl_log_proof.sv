@@ -219,7 +219,7 @@ module hlsc_load_repl_log_proof
   always_comb begin
     if (!started_q) assume (!rst_n);
     assume (!alloc || (!halted && lq_count != lq_ptr_t'(LQ_ENTRIES)));
-    assume (!alloc_se || (alloc && lq.se_room));
+    assume (!alloc_se || (alloc && (miss ? lq.rp_filled : lq.se_room)));
     assume (!take || (lq.rp_valid && alloc && !alloc_se));
     assume (!miss || (lq.rp_valid && !take && (alloc_se || !alloc)));
     assume (!alloc_se || !lq.rp_valid || miss);

@@ -110,6 +110,7 @@ module hlsc_lead_port_rd
   logic rp_match;
   logic rp_hit;
   logic new_se;
+  logic se_room;
   logic slots_free;
   slot_ptr_t open_n;
   logic [SENT_W+1:0] flight_n;
@@ -150,8 +151,10 @@ module hlsc_lead_port_rd
 
   // A side-effecting read that differs from its retained entry is reported as a miss while it
   // is presented, before any room is checked. The retained log drops its kept entries in that
-  // cycle and gives the read a new entry, so the read is taken as new at once.
-  assign room_ok = halted || (flight_free && (!lockstep || lq.room) && (!new_se || lq.se_room));
+  // cycle and gives the read the entry at the replay pointer, so the read is taken as new at
+  // once when that entry is filled.
+  assign se_room = (use_rp && !rp_match) ? lq.rp_filled : lq.se_room;
+  assign room_ok = halted || (flight_free && (!lockstep || lq.room) && (!new_se || se_room));
 
   // No read is accepted during a resync drain. Reads presented during a halt are answered
   // locally.

@@ -84,18 +84,16 @@ module hlsc_load_repl_log
 
   // ALLOCATION
   // A read that misses its kept entry is a new read in the same cycle. It takes the entry at
-  // the replay pointer, which the drop makes the tail, once that entry has its response.
+  // the replay pointer, which the drop makes the tail, once that entry is filled. The lead
+  // port checks that room itself, so its ARREADY does not pass through this unit.
   logic    [PTR_W:0] live_cnt;
   logic              miss_drop;
-  logic              rp_answered;
   se_idx_t           alloc_idx_now;
 
   assign live_cnt = tail_q - head_q;
   assign miss_drop = lq.rp_miss && any_keep;
-  assign rp_answered = filled_q[rp_idx] || (lq.se_resp && (lq.se_resp_idx == SE_PTR_W'(rp_idx)));
   assign alloc_idx_now = miss_drop ? rp_idx : tail_idx;
-  assign lq.se_room = rst_n && (miss_drop ? rp_answered :
-      (live_cnt != (PTR_W + 1)'(DEPTH)) && !orphan_q[tail_idx]);
+  assign lq.se_room = rst_n && (live_cnt != (PTR_W + 1)'(DEPTH)) && !orphan_q[tail_idx];
   assign lq.alloc_se_idx = SE_PTR_W'(alloc_idx_now);
 
   // CUT AT A FLUSH

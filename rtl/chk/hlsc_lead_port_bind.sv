@@ -60,6 +60,7 @@ bind hlsc_lead_port hlsc_lead_port_chk u_lead_port_chk (
     .lq_rp_valid    (lq.rp_valid),
     .lq_rp_take     (lq.rp_take),
     .lq_rp_miss     (lq.rp_miss),
+    .lq_rp_filled   (lq.rp_filled),
     .tail_q         (u_rd.tail_q),
     .head_q         (u_rd.head_q),
     .issue_q        (u_rd.issue_q),

@@ -66,6 +66,7 @@ module hlsc_lead_port_chk
     input logic                            lq_rp_valid,
     input logic                            lq_rp_take,
     input logic                            lq_rp_miss,
+    input logic                            lq_rp_filled,
     // internal state
     input logic     [  $clog2(RD_OUTST):0] tail_q,
     input logic     [  $clog2(RD_OUTST):0] head_q,
@@ -214,8 +215,10 @@ module hlsc_lead_port_chk
   a_alloc_mode :
   assert property (@(posedge clk) disable iff (!rst_n) lq_alloc |-> lockstep && !discard && !busy);
 
+  // A read that misses its kept entry takes that entry once it is filled.
   a_alloc_se :
-  assert property (@(posedge clk) disable iff (!rst_n) lq_alloc_se |-> lq_alloc && lq_se_room);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_alloc_se |-> lq_alloc && (lq_rp_miss ? lq_rp_filled : lq_se_room));
 
   // Every lead read fills its entry exactly once, and never before it took one.
   a_fill_once :

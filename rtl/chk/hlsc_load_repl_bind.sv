@@ -57,6 +57,7 @@ bind hlsc_load_repl hlsc_load_repl_chk #(
     .lq_rp_valid    (lq.rp_valid),
     .lq_rp_take     (lq.rp_take),
     .lq_rp_miss     (lq.rp_miss),
+    .lq_rp_filled   (lq.rp_filled),
     .lq_se_room     (lq.se_room),
     .fault_valid    (fault.valid),
     .fault_src      (fault.info.src),

@@ -62,6 +62,7 @@ module hlsc_load_repl_chk
     input logic                              lq_rp_valid,
     input logic                              lq_rp_take,
     input logic                              lq_rp_miss,
+    input logic                              lq_rp_filled,
     input logic                              lq_se_room,
     input logic                              fault_valid,
     input fault_src_e                        fault_src,
@@ -389,7 +390,8 @@ module hlsc_load_repl_chk
   assert property (@(posedge clk) disable iff (!rst_n) se_live_n <= se_ptr_t'(SE_ENTRIES));
 
   a_se_room :
-  assert property (@(posedge clk) disable iff (!rst_n) lq_alloc_se |-> lq_se_room && lq_alloc);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lq_alloc_se |-> (lq_rp_miss ? lq_rp_filled : lq_se_room) && lq_alloc);
 
   // A read that misses its kept entry takes the entry at the replay pointer, which the drop
   // of the kept entries makes the tail in the same cycle
@@ -401,8 +403,7 @@ module hlsc_load_repl_chk
   a_se_alloc_miss :
   assert property (@(posedge clk) disable iff (!rst_n)
       lq_alloc_se && keep_q != '0 && lq_rp_miss |->
-      alloc_se_pos == se_rp_q[SE_W-1:0] &&
-      (filled_q[alloc_se_pos] || (lq_se_resp && resp_pos == alloc_se_pos)));
+      alloc_se_pos == se_rp_q[SE_W-1:0] && filled_q[alloc_se_pos]);
 
   a_se_alloc_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
