@@ -17,8 +17,21 @@ module hlsc_load_repl
           hlsc_fault_if.src  fault
 );
 
-  localparam int unsigned PASS_MAX = 15;  // split-mode reads forwarded and not yet answered
-  localparam int unsigned PASS_W = $clog2(PASS_MAX + 1);
+  localparam int unsigned OPEN_MAX = 8;  // trailing reads accepted at the port and not yet answered
+  localparam int unsigned OPEN_W = $clog2(OPEN_MAX + 1);
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic                lock;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+    logic [3:0]          qos;
+    logic                halted;  // accepted during a halt
+  } ar_entry_t;
 
   logic split_mode;
   logic lockstep;
@@ -28,15 +41,70 @@ module hlsc_load_repl
   assign lockstep   = !split_mode;
   assign halted     = rcv.discard || rcv.busy;
 
+  // TRAILING READ STAGE
+  // ARREADY comes from registers alone. The stage is empty in lockstep, because the port
+  // limit of open reads is also the load queue's, so a lockstep read reaches the queue in
+  // its handshake cycle. In split mode a read waits here for the mux, and its route was
+  // fixed at the port by the halt flag it carries.
+  logic ar_fire;
+  logic ar_full;
+  logic ar_held;
+  logic ar_valid;
+  logic ar_take;
+  logic r_done;
+  logic halt_wait;
+  logic [OPEN_W-1:0] open_q;
+  logic [OPEN_W-1:0] pass_cnt_q;  // forwarded reads not yet answered
+  ar_entry_t ar_in;
+  ar_entry_t ar_head;
+
+  always_comb begin
+    ar_in.id     = axi.arid;
+    ar_in.addr   = axi.araddr;
+    ar_in.len    = axi.arlen;
+    ar_in.size   = axi.arsize;
+    ar_in.burst  = axi.arburst;
+    ar_in.lock   = axi.arlock;
+    ar_in.cache  = axi.arcache;
+    ar_in.prot   = axi.arprot;
+    ar_in.qos    = axi.arqos;
+    ar_in.halted = halted;
+  end
+
+  // A read presented in a halt would be answered locally, which must follow every
+  // forwarded answer, so it waits at the port until none is open or held here.
+  assign halt_wait = halted && ((pass_cnt_q != '0) || ar_held);
+  assign axi.arready = rst_n && !ar_full && (open_q != OPEN_W'(OPEN_MAX)) && !halt_wait;
+  assign ar_fire = axi.arvalid && axi.arready;
+  assign r_done = axi.rvalid && axi.rready && axi.rlast;
+
+  hlsc_load_repl_skid #(
+      .WIDTH($bits(ar_entry_t))
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_fire),
+      .in_data  (ar_in),
+      .full     (ar_full),
+      .held     (ar_held),
+      .out_valid(ar_valid),
+      .out_ready(ar_take),
+      .out_data (ar_head)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) open_q <= '0;
+    else open_q <= open_q + OPEN_W'(ar_fire) - OPEN_W'(r_done);
+  end
+
   // TRAILING READ ROUTE
-  // In split mode a legal read goes to the interconnect. An illegal one, or any read during a
-  // halt, is answered here once no forwarded read is open, so one ID never sees its answers
-  // reordered.
+  // In split mode a legal read goes to the interconnect. An illegal one, or any read accepted
+  // during a halt, is answered here once no forwarded read is open, so one ID never sees its
+  // answers reordered.
   logic ar_legal;
   logic split_local;
   logic pass_ar;
   logic local_ar;
-  logic [PASS_W-1:0] pass_cnt_q;
   logic q_ar_valid;
   logic q_ar_ready;
   logic q_r_valid;
@@ -47,31 +115,31 @@ module hlsc_load_repl
   logic q_busy;
 
   always_comb begin
-    case (axi.arsize)
+    case (ar_head.size)
       3'd0:    ar_legal = 1'b1;
-      3'd1:    ar_legal = !axi.araddr[0];
-      3'd2:    ar_legal = (axi.araddr[1:0] == 2'b00);
+      3'd1:    ar_legal = !ar_head.addr[0];
+      3'd2:    ar_legal = (ar_head.addr[1:0] == 2'b00);
       default: ar_legal = 1'b0;
     endcase
-    if (axi.arlen != '0) ar_legal = 1'b0;
+    if (ar_head.len != '0) ar_legal = 1'b0;
   end
 
-  assign split_local = !ar_legal || halted;
-  assign pass_ar = split_mode && !split_local && !q_busy && (pass_cnt_q != PASS_W'(PASS_MAX));
+  assign split_local = !ar_legal || ar_head.halted;
+  assign pass_ar = split_mode && !split_local && !q_busy;
   assign local_ar = lockstep || (split_local && (pass_cnt_q == '0));
-  assign q_ar_valid = axi.arvalid && local_ar;
+  assign q_ar_valid = ar_valid && local_ar;
 
-  assign split.arvalid = rst_n && axi.arvalid && pass_ar;
-  assign split.arid = axi.arid;
-  assign split.araddr = axi.araddr;
-  assign split.arlen = axi.arlen;
-  assign split.arsize = axi.arsize;
-  assign split.arburst = axi.arburst;
-  assign split.arlock = axi.arlock;
-  assign split.arcache = axi.arcache;
-  assign split.arprot = axi.arprot;
-  assign split.arqos = axi.arqos;
-  assign axi.arready = rst_n && (pass_ar ? split.arready : (local_ar && q_ar_ready));
+  assign split.arvalid = rst_n && ar_valid && pass_ar;
+  assign split.arid = ar_head.id;
+  assign split.araddr = ar_head.addr;
+  assign split.arlen = ar_head.len;
+  assign split.arsize = ar_head.size;
+  assign split.arburst = ar_head.burst;
+  assign split.arlock = ar_head.lock;
+  assign split.arcache = ar_head.cache;
+  assign split.arprot = ar_head.prot;
+  assign split.arqos = ar_head.qos;
+  assign ar_take = pass_ar ? split.arready : (local_ar && q_ar_ready);
 
   // The payload is 0 while no answer is shown, which covers the reset value of the port.
   logic pass_r;
@@ -87,8 +155,8 @@ module hlsc_load_repl
   always_ff @(posedge clk) begin
     if (!rst_n) pass_cnt_q <= '0;
     else begin
-      pass_cnt_q <= pass_cnt_q + PASS_W'(split.arvalid && split.arready) -
-          PASS_W'(split.rvalid && split.rready && split.rlast);
+      pass_cnt_q <= pass_cnt_q + OPEN_W'(split.arvalid && split.arready) -
+          OPEN_W'(split.rvalid && split.rready && split.rlast);
     end
   end
 
@@ -104,17 +172,17 @@ module hlsc_load_repl
       .rst_n    (rst_n),
       .lockstep (lockstep),
       .discard  (rcv.discard),
-      .halted   (halted),
+      .halted   (ar_head.halted),
       .flush    (rcv.flush),
       .lq       (lq),
       .verify   (verify),
       .fault    (fault),
       .ar_valid (q_ar_valid),
       .ar_ready (q_ar_ready),
-      .ar_id    (axi.arid),
-      .ar_addr  (axi.araddr),
-      .ar_size  (axi.arsize),
-      .ar_len   (axi.arlen),
+      .ar_id    (ar_head.id),
+      .ar_addr  (ar_head.addr),
+      .ar_size  (ar_head.size),
+      .ar_len   (ar_head.len),
       .r_valid  (q_r_valid),
       .r_ready  (axi.rready),
       .r_id     (q_r_id),

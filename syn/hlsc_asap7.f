@@ -34,6 +34,7 @@ rtl/hlsc_wr_capture.sv
 rtl/hlsc_lead_port_rd.sv
 rtl/hlsc_lead_port_wr.sv
 rtl/hlsc_lead_port.sv
+rtl/hlsc_load_repl_skid.sv
 rtl/hlsc_load_repl_queue.sv
 rtl/hlsc_load_repl_log.sv
 rtl/hlsc_load_repl_wr.sv

@@ -49,6 +49,20 @@ module hlsc_load_repl_chk
     input logic                              s_rready,
     input logic                              s_bvalid,
     input logic                              s_bready,
+    // trailing read stage
+    input logic                              ar_fire,
+    input logic                              ar_full,
+    input logic                              ar_held,
+    input logic                              ar_valid,
+    input logic                              ar_take,
+    input logic       [        AXI_ID_W-1:0] ar_head_id,
+    input logic       [          ADDR_W-1:0] ar_head_addr,
+    input logic       [                 7:0] ar_head_len,
+    input logic       [                 2:0] ar_head_size,
+    input logic                              ar_head_halted,
+    input logic       [                 1:0] ar_count_q,
+    input logic       [       $clog2(9)-1:0] port_open_q,
+    input logic       [       $clog2(9)-1:0] pass_cnt_q,
     // load queue
     input logic                              lq_room,
     input logic                              lq_alloc,
@@ -180,8 +194,10 @@ module hlsc_load_repl_chk
   // A read is forwarded only when its handshake falls outside a halt. A write is forwarded
   // during a discard only when it completed before the discard began, and every legal write
   // that did is forwarded. Completions are counted here from the trailing handshakes.
+  // The halt flag that a read carries is checked against its port handshake under TRAILING
+  // READ STAGE.
   a_split_ar_halt :
-  assert property (@(posedge clk) disable iff (!rst_n) s_arvalid |-> !halted);
+  assert property (@(posedge clk) disable iff (!rst_n) s_arvalid |-> !ar_head_halted);
 
   logic [REF_DEPTH-1:0][7:0] wr_ref_len;
   logic [7:0] wr_aw_n;  // write addresses accepted
@@ -242,6 +258,98 @@ module hlsc_load_repl_chk
 
   a_split_b_route :
   assert property (@(posedge clk) disable iff (!rst_n) s_bvalid && s_bready |-> bvalid && bready);
+
+  // TRAILING READ STAGE
+  // Reads leave the stage in port order with the payload and halt flag of their handshake.
+  localparam int unsigned STAGE_REF = 4;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic                halted;
+  } stage_ref_t;
+
+  typedef logic [$clog2(STAGE_REF):0] stage_ptr_t;
+
+  stage_ref_t [STAGE_REF-1:0] stage_ref;
+  stage_ptr_t stage_wr;
+  stage_ptr_t stage_rd;
+  stage_ptr_t stage_n;
+  stage_ref_t stage_in;
+  stage_ref_t stage_out;
+  stage_ref_t stage_exp;
+  stage_ref_t stage_last;
+
+  assign stage_in = '{id: arid, addr: araddr, len: arlen, size: arsize, halted: halted};
+  assign stage_out = '{
+          id: ar_head_id,
+          addr: ar_head_addr,
+          len: ar_head_len,
+          size: ar_head_size,
+          halted: ar_head_halted
+      };
+  assign stage_n = stage_wr - stage_rd;
+  assign stage_exp = (stage_n != '0) ? stage_ref[stage_rd[$clog2(STAGE_REF)-1:0]] : stage_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_wr <= '0;
+      stage_rd <= '0;
+    end else begin
+      if (ar_fire) begin
+        stage_ref[stage_wr[$clog2(STAGE_REF)-1:0]] <= stage_in;
+        stage_wr <= stage_wr + 1'b1;
+      end
+      if (ar_valid && ar_take) stage_rd <= stage_rd + 1'b1;
+    end
+    stage_last <= stage_out;
+  end
+
+  a_stage_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire == (arvalid && arready));
+
+  a_stage_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_full |-> !arready);
+
+  a_stage_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_n == stage_ptr_t'(ar_count_q) && ar_count_q <= 2'd2 &&
+      ar_held == (ar_count_q != '0) && ar_full == (ar_count_q == 2'd2));
+
+  a_stage_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid == (ar_held || ar_fire));
+
+  a_stage_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> stage_out == stage_exp);
+
+  a_stage_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !ar_take |=> ar_valid && stage_out == stage_last);
+
+  // The port is ready whenever the stage has room, fewer than 8 reads are open and no halt
+  // holds it, so a trailing core keeps one read a cycle.
+  a_stage_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ar_full && port_open_q != 4'd8 && !halted |-> arready);
+
+  a_stage_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n) lockstep |-> !ar_held);
+
+  a_port_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) port_open_q <= 4'd8);
+
+  a_port_open_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) arready |-> port_open_q != 4'd8);
+
+  a_port_open_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_open_q == 4'(ar_count_q) + open_q + pass_cnt_q);
+
+  a_halt_after_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && arready && halted |-> pass_cnt_q == '0 && !ar_held);
 
   // LOAD-QUEUE POINTERS
   a_ptr_order :
@@ -478,5 +586,11 @@ module hlsc_load_repl_chk
   cover property (@(posedge clk) disable iff (!rst_n) !lockstep && discard && wr_fwd_end);
   c_split_read :
   cover property (@(posedge clk) disable iff (!rst_n) s_arvalid && s_arready);
+  c_stage_held :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_held && ar_fire);
+  c_stage_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_full && arvalid);
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire ##1 ar_fire ##1 ar_fire ##1 ar_fire);
 
 endmodule

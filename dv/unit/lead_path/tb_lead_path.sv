@@ -1483,7 +1483,10 @@ module tb_lead_path;
     // A burst is answered here even with WLAST on its first beat, and is never forwarded.
     trail_write(32'h0000_8018, 8'h0F, 8'd1, 1'b1);
     trail_write(32'h0000_801C, 8'hF0);
-    // A trailing answer held back by the trailing core does not hold up a lead answer.
+    // A trailing answer held back by the trailing core does not hold up a lead answer. The
+    // reads above are answered first, because the trailing port takes a read before the
+    // one ahead of it has left, and two held answers would fill the mux's trailing buffer.
+    wait_trail_answered();
     wait_cycles(10);
     trail_rready_hold = 1;
     trail_read(32'h0000_8040, 3'd2, 8'd0, -1, {pattern(32'h8044), pattern(32'h8040)}, OKAY);
