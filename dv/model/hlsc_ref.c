@@ -479,6 +479,7 @@ static struct {
   int l_arvalid, l_arready, l_awvalid, l_awready, l_wvalid, l_wready, l_rvalid, l_bvalid;
   int l_ar_waiting;          /* lead ARVALID high without a handshake in the cycle before */
   int t_rvalid;
+  int t_arvalid, t_arready;  /* trailing AR levels */
   int64_t r_run_from[2];     /* first cycle of the R beat each core sees now, -1 when none */
   int r_waiting[2];          /* RVALID high without a handshake in the cycle before */
   int64_t lead_r_last_at;    /* cycle of the last lead R beat taken */
@@ -1928,6 +1929,16 @@ static void trail_read_accept(int id, uint32_t addr, int len, int size) {
   }
 }
 
+/* The trailing AR waits only for the limit of 8 open reads, and in split mode also for
+   reads that wait for the master or for forwarded answers. It never waits with no read
+   open. Called before the cycle's handshakes are counted. */
+static void trail_port_rules(void) {
+  int open = (int)(m.trd_tail - m.trd_head);
+  if (!m.t_arvalid || m.t_arready) return;
+  if (open == 0 || (lockstep() && open < RD_OPEN_MAX))
+    error(REF_CAT_PORT, "trailing read held with %d open", open);
+}
+
 static void trail_check_address(tread_t *t) {
   lq_t *e;
   int64_t at;
@@ -2651,6 +2662,8 @@ void hlsc_ref_s_levels(int core, int arvalid, int arready, int awvalid, int awre
                        int wready, int rvalid, int bvalid) {
   if (core != 0) {
     m.t_rvalid = rvalid;
+    m.t_arvalid = arvalid;
+    m.t_arready = arready;
     return;
   }
   m.l_arvalid = arvalid;
@@ -3343,6 +3356,7 @@ void hlsc_ref_end(int64_t cycle) {
     lead_read_accept(now_obs.s_ar[0].a, (uint32_t)now_obs.s_ar[0].b, now_obs.s_ar[0].c,
                      now_obs.s_ar[0].d);
   lead_write_channels();
+  trail_port_rules();
   if (now_obs.s_r[1].valid)
     trail_read_beat(now_obs.s_r[1].a, now_obs.s_r[1].data, now_obs.s_r[1].b, now_obs.s_r[1].c);
   if (now_obs.s_ar[1].valid)

@@ -444,6 +444,130 @@
     rollback_run(4, 600, 1'b1, 1500, 1'b1);
   endtask
 
+  // TRAILING READS ONE A CYCLE
+  // Trailing AR handshakes and waits, counted at the falling edge. A wait is an error
+  // while the trailing core has fewer than 8 reads unanswered and no halt is requested,
+  // except in split mode, where two reads may wait for the master behind the port.
+  int unsigned trail_ar_fires;
+  int unsigned trail_ar_waits;
+  int unsigned trail_ar_run;
+  int unsigned trail_ar_run_peak;
+  int unsigned trail_ar_bad_waits;
+  bit          trail_ar_split;
+
+  task automatic watch_trail_ar();
+    forever begin
+      @(negedge clk);
+      #1;
+      if (rst_n !== 1'b1) continue;
+      if (hlsc_tb_top.trail_bus.m_arvalid && hlsc_tb_top.trail_bus.m_arready) begin
+        trail_ar_fires++;
+        trail_ar_run++;
+        if (trail_ar_run > trail_ar_run_peak) trail_ar_run_peak = trail_ar_run;
+      end else begin
+        trail_ar_run = 0;
+      end
+      if (hlsc_tb_top.trail_bus.m_arvalid && !hlsc_tb_top.trail_bus.m_arready) begin
+        trail_ar_waits++;
+        if (!trail_ar_split && !hlsc_tb_top.trail_bus.halt_req &&
+            trail_core.unanswered_reads() < RUN_LOADS) begin
+          trail_ar_bad_waits++;
+          if (trail_ar_bad_waits <= 4)
+            tb_error($sformatf("trailing ARREADY low in cycle %0d with %0d reads unanswered",
+                               tb_cycle, trail_core.unanswered_reads()));
+        end
+      end
+    end
+  endtask
+
+  function automatic void trail_ar_restart();
+    trail_ar_fires     = 0;
+    trail_ar_waits     = 0;
+    trail_ar_run       = 0;
+    trail_ar_run_peak  = 0;
+    trail_ar_bad_waits = 0;
+  endfunction
+
+  // The trailing core sends each run of eight loads back to back. In lockstep its port
+  // must take every read at once, first with RREADY high and then with RREADY low for 60
+  // cycles at a time, so that answers wait behind it. In split mode the reads go to the
+  // interconnect and may wait there while lead reads take the master. The model checks
+  // every answer, in order, against the lead's entry or the interconnect's answer.
+  task automatic test_trail_read_stream();
+    int unsigned rounds;
+    longint      records;
+    rounds = 400;
+    load_program(load_run_program(rounds));
+    hlsc_ref_expect_no_faults(1);
+    lead_core.knobs.reads_max  = RUN_LOADS;
+    trail_core.knobs.reads_max = RUN_LOADS;
+    trail_core.knobs.full_rate();
+    start();
+    resync(256, MODE_ROLLBACK);
+    fork
+      watch_trail_ar();
+      watch_waiting_answers();
+    join_none
+
+    // Lockstep, RREADY high
+    trail_ar_restart();
+    wait_records(model_count(N_LEAD_RECORDS) + 1500, 100000);
+    expect_that(trail_ar_waits == 0, $sformatf("trailing ARREADY low in %0d cycles with RREADY high",
+                                               trail_ar_waits));
+    expect_that(trail_ar_run_peak >= RUN_LOADS,
+                $sformatf("at most %0d trailing reads taken in consecutive cycles",
+                          trail_ar_run_peak));
+    notes.push_back($sformatf("lockstep, RREADY high: %0d trailing reads, up to %0d in consecutive cycles",
+                              trail_ar_fires, trail_ar_run_peak));
+
+    // Lockstep, RREADY low for stretches
+    trail_ar_restart();
+    fork
+      toggle_rready(60, 40, 0);
+    join_none
+    records = model_count(N_LEAD_RECORDS);
+    wait_records(records + 1500, 100000);
+    rready_toggling = 1'b0;
+    cycles(100);
+    lead_core.knobs.rready_pct  = 100;
+    trail_core.knobs.rready_pct = 100;
+    expect_that(trail_ar_waits == 0, $sformatf("trailing ARREADY low in %0d cycles with RREADY toggling",
+                                               trail_ar_waits));
+    expect_that(trail_waiting_peak >= 4,
+                $sformatf("at most %0d trailing answers waited behind RREADY low",
+                          trail_waiting_peak));
+    notes.push_back($sformatf("lockstep, RREADY toggling: %0d trailing reads, up to %0d in consecutive cycles, up to %0d answers waiting",
+                              trail_ar_fires, trail_ar_run_peak, trail_waiting_peak));
+
+    // Split mode, RREADY high
+    resync(64, MODE_SPLIT);
+    trail_ar_split = 1'b1;
+    trail_ar_restart();
+    records = model_count(N_LEAD_RECORDS);
+    wait_records(records + 1500, 100000);
+    expect_that(model_count(N_SPLIT_READS) >= 100,
+                $sformatf("%0d trailing reads forwarded", model_count(N_SPLIT_READS)));
+    expect_that(trail_ar_run_peak >= 3,
+                $sformatf("at most %0d split-mode trailing reads taken in consecutive cycles",
+                          trail_ar_run_peak));
+    notes.push_back($sformatf("split mode: %0d trailing reads, up to %0d in consecutive cycles, %0d cycles waiting",
+                              trail_ar_fires, trail_ar_run_peak, trail_ar_waits));
+
+    // Back to lockstep for the final checks
+    resync(256, MODE_ROLLBACK);
+    trail_ar_split = 1'b0;
+    wait_lead_at_idle(200000);
+    drain(256);
+    read_status();
+    check_memory();
+    expect_that(model_count(N_FAULTS) == 0 && !safe_state,
+                $sformatf("%0d faults and safe state %0b", model_count(N_FAULTS), safe_state));
+    expect_that(trail_ar_bad_waits == 0,
+                $sformatf("%0d trailing ARREADY waits with fewer than 8 reads unanswered",
+                          trail_ar_bad_waits));
+    finish(2000);
+  endtask
+
   // DISPATCH
   task automatic run_cores_test(string name, output bit known);
     known = 1'b1;
@@ -457,6 +581,7 @@
       "test_split_resync_trail_fence":   fork test_split_resync_trail_fence(); join
       "test_random_open_reads_irq":      fork test_random_open_reads_irq(); join
       "test_random_open_reads_rollback": fork test_random_open_reads_rollback(); join
+      "test_trail_read_stream":          fork test_trail_read_stream(); join
       default:                           known = 1'b0;
     endcase
   endtask
