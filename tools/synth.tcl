@@ -124,3 +124,121 @@ proc report_units {units file_name} {
 if {$top eq "hlsc_top"} {
   report_units $units $out_dir/units.txt
 }
+
+# PORT TO PORT
+# Every combinational path from an input port to an output port, grouped by the two buses,
+# with the deepest chain of cells and the units whose cells it passes.
+proc bus_name {name} {
+  return [regsub {\[[0-9]+\]$} $name ""]
+}
+
+proc cell_unit {cell} {
+  if {[regexp {^([^./]+)[./]} [get_full_name $cell] -> unit]} {
+    return $unit
+  }
+  return top
+}
+
+# Deepest chain of cells of the set that ends in cell, walking back over its input pins
+proc chain_depth {cell inside depth_var} {
+  upvar 1 $depth_var depth
+  set name [get_full_name $cell]
+  if {[dict exists $depth $name]} {
+    return [dict get $depth $name]
+  }
+  set deepest 0
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    foreach net [get_nets -quiet -of_objects $pin] {
+      foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+        set source [get_cells -quiet -of_objects $driver]
+        if {[llength $source] == 1 && [dict exists $inside [get_full_name $source]]} {
+          set deepest [expr {max($deepest, [chain_depth $source $inside depth])}]
+        }
+      }
+    }
+  }
+  dict set depth $name [expr {$deepest + 1}]
+  return [expr {$deepest + 1}]
+}
+
+proc report_port_paths {file_name} {
+  set inputs {}
+  foreach port [all_inputs -no_clocks] {
+    dict set inputs [get_full_name $port] 1
+  }
+  set registers {}
+  foreach cell [all_registers -cells] {
+    dict set registers [get_full_name $cell] 1
+  }
+  set groups {}
+  foreach out [all_outputs] {
+    set out_name [get_full_name $out]
+    set cone {}
+    foreach cell [get_fanin -to $out -only_cells] {
+      set name [get_full_name $cell]
+      if {![dict exists $registers $name] && ![get_property $cell is_macro]} {
+        dict set cone $name $cell
+      }
+    }
+    foreach start [get_fanin -to $out -startpoints_only] {
+      set in_name [get_full_name $start]
+      if {![dict exists $inputs $in_name]} {
+        continue
+      }
+      set inside {}
+      foreach cell [get_fanout -from $start -only_cells] {
+        set name [get_full_name $cell]
+        if {[dict exists $cone $name]} {
+          dict set inside $name $cell
+        }
+      }
+      set depth {}
+      set levels 0
+      set units {}
+      foreach name [dict keys $inside] {
+        set cell [dict get $inside $name]
+        set levels [expr {max($levels, [chain_depth $cell $inside depth])}]
+        dict set units [cell_unit $cell] 1
+      }
+      set key "[bus_name $in_name] [bus_name $out_name]"
+      if {![dict exists $groups $key]} {
+        dict set groups $key [list 0 {} {} {}]
+      }
+      lassign [dict get $groups $key] worst worst_pair bits group_units
+      if {$levels > $worst} {
+        set worst $levels
+        set worst_pair [list $in_name $out_name]
+      }
+      lappend bits "$in_name>$out_name"
+      foreach unit [dict keys $units] {
+        if {[lsearch -exact $group_units $unit] < 0} {
+          lappend group_units $unit
+        }
+      }
+      dict set groups $key [list $worst $worst_pair $bits $group_units]
+    }
+  }
+
+  set summary [open $file_name w]
+  puts $summary [format "%-16s %-18s %5s %6s  %s" from to pairs levels units]
+  dict for {key value} $groups {
+    lassign $key from to
+    lassign $value worst worst_pair bits group_units
+    puts $summary [format "%-16s %-18s %5d %6d  %s" $from $to [llength $bits] $worst \
+      [join [lsort $group_units] ,]]
+  }
+  close $summary
+
+  dict for {key value} $groups {
+    lassign $value worst worst_pair
+    lassign $worst_pair from to
+    if {$from ne "rst_n"} {
+      puts "\nPORT TO PORT $from TO $to"
+      report_checks -path_count 1 -from [get_ports $from] -to [get_ports $to]
+    }
+  }
+}
+
+if {$top eq "hlsc_top"} {
+  report_port_paths $out_dir/port_paths.txt
+}
