@@ -309,9 +309,20 @@ first cycle after the handshake costs one more.
 Load replication
 ----------------
 
-``hlsc_load_repl`` contains the load queue ``hlsc_load_repl_queue``, the retained reads
-``hlsc_load_repl_log`` and the trailing write side ``hlsc_load_repl_wr``. It also routes the
-trailing core's traffic in split mode.
+``hlsc_load_repl`` contains the trailing read stage ``hlsc_load_repl_skid``, the load queue
+``hlsc_load_repl_queue``, the retained reads ``hlsc_load_repl_log`` and the trailing write
+side ``hlsc_load_repl_wr``. It also routes the trailing core's traffic in split mode.
+
+Trailing read stage. Every trailing AR passes a two-entry skid stage. While the stage is
+empty a read goes straight through in its handshake cycle, and a read that its route cannot
+take at once is stored. ARREADY is formed from registers only: the stage is not full, fewer
+than eight reads are open at the port (accepted and without their last beat), and no halt
+holds the port while a forwarded read is open or stored. Each read carries the halt flag of
+its handshake cycle, which fixes its route even if it leaves the stage during a halt. The
+open-read limit of the port equals that of the load queue, so in lockstep the queue always
+takes the read at once and the stage stays empty. Only in split mode, where the mux may
+give the master to a lead read, does a read wait here, and the two entries keep the
+trailing core at one read a cycle across a single-cycle wait.
 
 Load queue. It holds 256 entries of ``hlsc_lq_entry_t`` (78 bits) in ``hlsc_ram_1r1w`` with
 four pointers, alloc (lead AR), fill (lead answer), trail (trailing read served) and ver
@@ -355,9 +366,10 @@ Trailing writes and split mode. Trailing writes are assembled by their own
 trailing reads and writes go to the mux on ``split_axi`` and illegal ones are answered here.
 Local answers and forwarded transfers are not mixed in flight (at most 8 forwarded reads,
 the port's limit, and 8 forwarded writes), so the answers of one ID stay in order. A
-trailing read is forwarded only when its handshake falls outside a halt. When discard rises, the complete
-writes in the capture queue (``done_count``) are counted, and these writes are still
-forwarded, so a write that completed before the safe state reaches the interconnect.
+trailing read is forwarded only when its handshake falls outside a halt. When discard
+rises, the complete writes in the capture queue (``done_count``) are counted, and these
+writes are still forwarded, so a write that completed before the safe state reaches the
+interconnect.
 
 Interconnect port
 -----------------

@@ -491,3 +491,41 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``test_open_reads_fault_l8``, ``test_open_reads_fault_l256``, fault-manager proof
        (``p_rollback_pulse``, ``p_rollback_once``)
      - passes
+   * - DR-arready-1
+     - The trailing ARREADY was formed in the cycle from the mux's split-mode grant, which
+       depends on the lead port's read presentation. Whole-design synthesis found its worst
+       path there, from ``s_lead_araddr`` through the lead port, the load replicator and the
+       mux to ``s_trail_arready`` (+117.1 ps), and by its layout estimate the path from
+       ``lead_cmt_valid`` through the recovery sequencer to the same output kept 7.5 ps over
+       some 18 levels. A core-facing ready that depends on another port's inputs through
+       that much logic would not close in a chip, and the unit-by-unit layout does not time
+       it.
+     - medium, timing
+     - The trailing AR channel enters a two-entry skid stage in the load replicator that
+       passes a read straight through while empty, so no read takes a cycle longer. ARREADY
+       comes from registers: the stage is not full, fewer than 8 reads are open at the port,
+       and a halt does not hold the port while a forwarded read is open. Each read carries the
+       halt flag of its handshake, which keeps the split-mode forwarding rule. The port limit
+       equals the load queue's, so the stage stays empty in lockstep and every lockstep
+       timing rule holds as before. The specification states the ARREADY rule, the model
+       checks it, and the checker of the load replicator checks the stage's order, payload,
+       halt flag, hold and ready.
+     - ``test_trail_read_stream`` (back-to-back trailing reads with RREADY high and
+       toggling in lockstep, and in split mode), the top-level read, load, split and
+       resync tests, ``unit_lead_path_s1``, ``unit_lead_path_s2``, ``make synth``
+       (``port_paths.txt``)
+     - passes
+   * - DR-arready-2
+     - Two more port-to-port paths crossed units, both into ``s_lead_arready``. The
+       retained log chose the room of a side-effecting read from the lead port's replay
+       miss and from a response of the same cycle, so ``s_lead_araddr`` ran through the load
+       replicator back to the lead port (+336.3 ps), and ``m_axi_rvalid`` and ``m_axi_rid``
+       ran through the mux, the lead port and the load replicator (+332.6 ps).
+     - low, timing
+     - The log offers its ordinary room alone, and the lead port takes the filled flag of the
+       entry at the replay pointer as the room of a read that misses. A response in the
+       cycle of the miss is used one cycle later. The remaining port-to-port paths are listed
+       with their reasons in the synthesis notes.
+     - ``test_replay_read_miss``, ``unit_lead_path_s1``, ``unit_lead_path_s2``, retained-log
+       proof, ``make synth`` (``port_paths.txt``)
+     - passes

@@ -1052,8 +1052,9 @@ ARSIZE, ARLEN, data, response and side-effecting flag. An entry is freed when it
 load-class record is verified. The trailing core's reads are served from these entries in
 order:
 
-- The trailing AR is accepted while fewer than 8 trailing reads are open. The R beats wait
-  until the entry is filled.
+- The trailing AR is accepted whenever fewer than 8 trailing reads are open (accepted and
+  not yet given their last R beat). ARREADY is driven from registers and never depends on
+  the AR signals of the same cycle. The R beats wait until the entry is filled.
 - ARADDR, ARSIZE and ARLEN are checked against the entry. A difference is a load-address
   fault, and the trailing core still gets the entry's data and response.
 - The answer is ARLEN + 1 beats with the entry's data and response, in order, with RID
@@ -1083,9 +1084,13 @@ one in which ``safe_state`` rises.
   dropped.
 - A forwarded transfer completes on the master, in the safe state too, and its response is
   passed to the trailing core unchanged, error responses included.
-- Responses to the trailing core stay in order. A local read is accepted only after the
-  last R beat of every forwarded read, and a local write response follows the responses
-  of every forwarded write.
+- Responses to the trailing core stay in order. A read presented while ``halt_req`` is high
+  is accepted only after the last R beat of every forwarded read. An illegal read is
+  accepted as any other, and its local answer follows the last R beat of every forwarded
+  read before it. A local write response follows the responses of every forwarded write.
+- The trailing AR follows the limit of 8 open reads as in lockstep. Up to two accepted
+  reads can also wait for the master, for example while lead reads take it, and ARREADY is
+  low while two wait. It is never low while no trailing read is open.
 
 Faults
 ------
