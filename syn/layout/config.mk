@@ -19,6 +19,9 @@ ifeq ($(DESIGN_NAME),hlsc_load_repl)
   # The automatic placement of its four register files routed in one build and left router
   # violations at their pins in the next, so the script of the record FIFO places them.
   export MACRO_PLACEMENT_TCL = $(LAYOUT_HOME)/macro_columns.tcl
+  # Hold repair met the fast corner with no margin, and the routed wires of one input to a
+  # register file's write data then left it 0.4 ps short, so repair aims 10 ps higher.
+  export HOLD_SLACK_MARGIN = 10
 endif
 ifeq ($(DESIGN_NAME),hlsc_rec_fifo)
   # No automatic placement of its sixteen register files routes, so a script places them.
