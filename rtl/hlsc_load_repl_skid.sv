@@ -1,4 +1,4 @@
-// Two-entry skid stage that passes its input straight through while empty and reports full from a register.
+// Two-entry skid stage that passes its input straight through while empty, with a registered full.
 module hlsc_load_repl_skid #(
     parameter int unsigned WIDTH = 8
 ) (
