@@ -51,13 +51,13 @@ Synthesis does not time hold.
    * - Figure
      - Value
    * - Cells (registers)
-     - 158,558 (28,306)
+     - 159,126 (28,438)
    * - Area, cells and macros
-     - 31,818 um2
+     - 31,890 um2
    * - Register-file macros
      - 36
    * - Worst negative slack
-     - 0 ps (worst slack +117.1 ps)
+     - 0 ps (worst slack +61.7 ps)
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
@@ -81,88 +81,88 @@ pins. Paths that start in another unit are counted where they end.
      - Worst slack (ps)
      - Worst path
    * - ``u_trace_lead``
-     - 2,120
-     - 287.0
+     - 2,151
+     - 287.7
      - 0
-     - 1091.5
-     - ``lead_cmt_insn`` to ``rec_q``
+     - 912.1
+     - ``lead_cmt_valid`` to ``next_seq_q``
    * - ``u_trace_trail``
-     - 2,127
-     - 285.7
+     - 2,092
+     - 284.0
      - 0
-     - 960.4
-     - ``trail_cmt_valid`` to ``next_seq_q``
+     - 777.6
+     - ``trail_cmt_trap`` to ``rec_q``
    * - ``u_fifo_lead``
-     - 11,293
-     - 6,148.6
+     - 11,615
+     - 6,181.1
      - 16
-     - 496.3
-     - ``fetch_forward_q`` to ``count_q``
+     - 648.0
+     - trailing FIFO ``fetch_forward_q`` to ``count_q``
    * - ``u_fifo_trail``
-     - 11,434
-     - 6,150.1
+     - 11,696
+     - 6,169.0
      - 16
-     - 443.2
-     - lead FIFO ``fetch_forward_q`` to ``stage_q``
+     - 583.6
+     - ``fetch_forward_q`` to ``count_q``
    * - ``u_compare``
-     - 2,883
-     - 411.6
+     - 2,905
+     - 411.3
      - 0
-     - 783.8
-     - lead FIFO ``fetch_forward_q`` to ``fault_info_q``
+     - 968.0
+     - trailing FIFO ``fetch_forward_q`` to ``fault_info_q``
    * - ``u_store_buf``
-     - 89,397
-     - 11,984.1
+     - 89,096
+     - 11,945.3
      - 0
-     - 166.6
-     - lead FIFO ``fetch_forward_q`` to ``sb_full_q``
+     - 302.2
+     - trailing write capture ``aw_rd_q`` to ``issue_bad_q``
    * - ``u_lead_port``
-     - 7,966
-     - 1,094.8
+     - 7,959
+     - 1,094.0
      - 0
-     - 152.1
+     - 114.0
      - ``s_lead_araddr`` to ``u_rd.slot_data``
    * - ``u_load_repl``
-     - 11,108
-     - 2,670.4
+     - 11,574
+     - 2,741.2
      - 4
-     - 172.4
-     - ``s_lead_araddr`` to ``u_log.lq_idx_q``
+     - 126.6
+     - ``s_lead_araddr`` to ``u_log.sent_q``
    * - ``u_axi_mux``
-     - 3,636
-     - 545.5
+     - 3,638
+     - 545.4
      - 0
-     - 544.4
+     - 238.1
      - ``s_lead_araddr`` to ``u_ar_skid.skid_q``
    * - ``u_irq_sync``
-     - 3,807
-     - 488.8
+     - 3,766
+     - 487.6
      - 0
-     - 155.9
-     - ``trail_cmt_valid`` to ``trail_fence_seq_q``
+     - 142.4
+     - lead trace ``rec_q`` to ``log_q``
    * - ``u_checkpoint``
-     - 6,351
-     - 931.1
+     - 6,301
+     - 928.3
      - 0
-     - 1137.2
+     - 1042.1
      - register file ``mode_act_q`` to ``pc_q``
    * - ``u_recovery``
-     - 1,202
-     - 148.8
+     - 1,197
+     - 147.9
      - 0
-     - 167.8
+     - 61.7
      - lead trace ``rec_q`` to ``fence_seq_q``
    * - ``u_fault_mgr``
-     - 1,916
-     - 218.5
+     - 1,877
+     - 217.5
      - 0
-     - 1088.4
+     - 1158.4
      - ``apb_paddr`` to ``ff_q``
    * - ``u_regs``
-     - 3,307
-     - 452.3
+     - 3,255
+     - 449.1
      - 0
-     - 647.3
+     - 684.7
      - ``s_lead_araddr`` to ``stat_stall_q``
 
 Paths fixed
@@ -175,6 +175,21 @@ Paths fixed
   from the register alone and let the event select one of them, which gives 859.0 ps. The
   counters count exactly as before, and a check of the old and new add over all inputs
   found them equal.
+- ``s_trail_arready``: the trailing ARREADY was taken from the mux's split-mode grant, which
+  depends on whether the lead port presents a read in the same cycle. The worst path of the
+  design ran from ``s_lead_araddr`` through the lead port, the load replicator and the mux
+  to ``s_trail_arready`` at 117.1 ps, and by the layout estimate of synthesis the path from
+  ``lead_cmt_valid``, through the trace input, the recovery sequencer's halt decision, the
+  lead port and the mux, kept 7.5 ps over some 18 levels. The trailing AR channel now
+  enters a two-entry skid stage in the load replicator, and ARREADY is formed from its
+  registers and the count of open reads. Only ``rst_n`` still reaches ``s_trail_arready``.
+- ``s_lead_arready``: the retained log chose the room for a side-effecting read from the
+  lead port's replay miss, and counted a response of the same cycle. That made a path from
+  ``s_lead_araddr`` through the load replicator back to ``s_lead_arready`` (+336.3 ps), and
+  one from ``m_axi_rvalid`` and ``m_axi_rid`` through the mux, the lead port and the load
+  replicator to it (+332.6 ps). The lead port now makes that choice itself from registered
+  flags of the log, so a response that arrives in the cycle of the miss is used one cycle
+  later.
 
 Paths that miss
 ---------------
@@ -182,15 +197,76 @@ Paths that miss
 None. The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths
 from the replay match pointer through the log walk to the trailing outputs. The log entries
 at the match pointer are now prefetched into a three-entry window register, so the trailing
-side reads flops only, and it now meets the clock with 155.9 ps to spare. The closest path
-of the whole design runs from port to port without a register, from ``s_lead_araddr``, which
-enters the lead port, to ``s_trail_arready``, which the load replicator drives, at 117.1 ps.
-The lead port's read slot data follows at 152.1 ps, from the same address input.
+side reads flops only.
+
+The closest path of the whole design now runs from the lead trace's record register through
+the interrupt synchronizer to the recovery sequencer's fence number, at 61.7 ps. None of the
+three units on it changed, and the recovery sequencer's worst path kept 167.8 ps in the
+build before. Synthesis gives up time that a path does not need for area, so the slack of
+paths that are not the worst one moves between builds. The next unit is the lead port, at
+114.0 ps on its read slot data from ``s_lead_araddr``.
 
 Synthesis also estimates the layout of the whole design (wires, clock tree and port
-buffers). By that estimate the path from ``lead_cmt_valid`` to ``s_trail_arready`` keeps
-7.5 ps. The unit-by-unit layout below times such paths only against the port budgets, so
-this is the path to watch when the design is laid out whole.
+buffers). By that estimate the design keeps 14.6 ps, on the register-to-port path from the
+trailing write capture in the load replicator to ``s_trail_wready``. Before the trailing
+read stage it kept 7.5 ps, on the path from ``lead_cmt_valid`` to ``s_trail_arready``.
+
+Port-to-port paths
+------------------
+
+``make synth`` lists every combinational path from an input to an output in
+``port_paths.txt`` beside the netlist, grouped by bus, with the deepest chain of cells and
+the units whose cells it passes, and prints the worst path of each group in its log. The
+paths that remain are these. Depth counts cells, slack is that of the worst bit.
+
+.. list-table:: Port-to-port paths, measured by ``make synth`` on the current RTL
+   :header-rows: 1
+
+   * - From
+     - To
+     - Depth
+     - Slack (ps)
+     - Reason
+   * - ``apb_psel``, ``apb_penable``
+     - ``apb_prdata``
+     - 3
+     - 866.5
+     - The register file answers without wait states, so the read data of the access phase
+       is gated by its own select and enable. Only ``u_regs``.
+   * - ``apb_psel``, ``apb_penable``
+     - ``apb_pslverr``
+     - 2
+     - 1045.3
+     - As above.
+   * - ``s_lead_araddr``
+     - ``s_lead_arready``
+     - 19
+     - 318.4
+     - A side-effecting read needs a free retained entry, and in a replay a read that
+       matches its retained entry needs none, so acceptance depends on the region match and
+       the replay match of the address. Only ``u_lead_port``.
+   * - ``s_lead_arsize``
+     - ``s_lead_arready``
+     - 13
+     - 498.0
+     - As above, through the legality and replay match of the size. Only ``u_lead_port``.
+   * - ``s_lead_arlen``
+     - ``s_lead_arready``
+     - 12
+     - 548.8
+     - As above, through the legality and replay match of the length. Only ``u_lead_port``.
+   * - ``rst_n``
+     - every valid and ready output, ``s_lead_bid`` and the trailing R and B payload
+     - 3 to 13
+     - not timed
+     - Every valid and ready output is low in every reset cycle, the first one included,
+       before the registers clear at the first rising edge. The gate sits in the unit that
+       drives the output and also in the unit behind it: the mux for the trailing R, B, AW
+       and W channels, the store buffer for the lead write channel and the load replicator
+       for ``s_lead_arready``.
+
+Synthesis sets no input delay on ``rst_n``, so these paths are untimed there, and layout
+gives ``rst_n`` the budget of a data input before the clock tree is built.
 
 Gate-level simulation
 ---------------------
@@ -245,7 +321,7 @@ The other outputs carry payload (read data, state-load index and data, IDs, addr
 lengths, responses, ``wlast`` and ``rlast``). Those with a reset value are checked against it
 in reset, and after reset they may be unknown.
 
-.. list-table:: Results of ``make gls`` on the netlist of 158,558 cells
+.. list-table:: Results of ``make gls`` on the netlist of 159,126 cells
    :header-rows: 1
 
    * - Run
@@ -325,18 +401,18 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 12
      - proved
    * - ``hlsc_lead_port``
-     - 7,869
+     - 7,849
      - 1,744, 1,713
      - 400
      - 0
-     - 9
+     - 23
      - proved
    * - ``hlsc_load_repl``
-     - 10,910
-     - 2,738, 2,738
+     - 11,316
+     - 2,870, 2,870
      - 434
      - 584
-     - 9
+     - 20
      - proved
    * - ``hlsc_axi_mux``
      - 3,658
@@ -390,23 +466,22 @@ an undecided proof, a refused input or a missing netlist fails the target.
 
 Times are wall-clock times on a shared machine, with two threads for each proof. The
 register counts differ where synthesis merged registers or found them constant. The rows of
-the lead port, the load replicator, the interconnect mux, the interrupt synchronizer, the
-recovery unit and the fault manager were measured on the current RTL. The other rows are from
-an earlier run, and their units' synthesized sources have not changed since. The store
+the lead port and the load replicator were measured on the current RTL. The other rows are
+from earlier runs, and their units' synthesized sources have not changed since. The store
 buffer at its full size of 176 entries (89,673 cells, 13,959 and 13,945 registers) also
 proved, in 74 s and 1.8 GB, with ``make equiv-synth-hlsc_store_buf
 PNR_PARAMS_hlsc_store_buf=``.
 
-``make equiv-top`` proved the whole netlist of 158,558 cells equal to the current RTL in
-1,259 s and 1.9 GB, with 606 outputs, 28,424 and 28,306 registers, and 36 macros (5,256 pins)
-compared. The run was on a machine shared with other heavy jobs, and an earlier run on the
-previous RTL took 2,973 s there.
+``make equiv-top`` proved the whole netlist of 159,126 cells equal to the current RTL in
+840 s and 1.8 GB, with 606 outputs, 28,556 and 28,438 registers, and 36 macros (5,256 pins)
+compared. The run was on a machine shared with other heavy jobs, and earlier runs on
+previous RTL took 1,259 s and 2,973 s there.
 
-The routed netlists of the six units that were laid out again (see Layout) were proved equal
-to the current RTL with ``make equiv-routed-<unit>``, and ``syn/equiv_summary.sh`` on the six
-reported all proved, the load replicator with its register files compared at their 584 pins.
-Each proof took 6 s to 41 s. The other six routed netlists were proved by an earlier
-``make equiv`` on the same synthesized sources, the record FIFO with 2,336 register-file pins.
+The routed netlists of the two units that were laid out again (see Layout) were proved equal
+to the current RTL with ``make equiv-routed-<unit>``, and ``syn/equiv_summary.sh`` on the two
+reported both proved, the load replicator with its register files compared at their 584
+pins. The proofs took 10 s and 8 s. The other ten routed netlists were proved by earlier
+runs on the same synthesized sources, the record FIFO with 2,336 register-file pins.
 ``make equiv`` over all twelve was not run again.
 
 Layout
@@ -482,24 +557,24 @@ any miss, on a missing report and on a figure that it cannot read.
      - 6,476 (0)
      - 0
    * - ``hlsc_lead_port``
-     - 7,869
-     - 9,803
-     - 1,248.3
-     - 216.0
-     - 34.0
-     - 700.2
+     - 7,849
+     - 9,641
+     - 1,231.6
+     - 274.9
+     - 25.3
+     - 729.6
      - 8.4
-     - 10,452 (0)
+     - 10,289 (0)
      - 0
    * - ``hlsc_load_repl``
-     - 10,910
-     - 15,528
-     - 3,071.5
-     - 424.7
-     - 52.3
-     - 791.5
-     - 13.8
-     - 16,194 (0)
+     - 11,316
+     - 16,701
+     - 3,209.6
+     - 291.4
+     - 55.6
+     - 744.9
+     - 14.3
+     - 17,371 (0)
      - 0
    * - ``hlsc_axi_mux``
      - 3,658
@@ -578,13 +653,15 @@ The closest paths are setup at WC in the interrupt synchronizer (151.5 ps) and h
 in the store buffer (5.4 ps).
 
 Every row comes from ``make pnr-<unit>``, the target that ``make pnr`` runs for each unit,
-and ``syn/layout/report.py``. The six units whose synthesized sources changed since the
-previous layout (the lead port, the load replicator, the interconnect mux, the interrupt
-synchronizer, the recovery unit and the fault manager) were laid out again on the current
-RTL, two at a time with ``PNR_CORES=2``, in 3 to 9 minutes each. ``report.py`` on the six
-reported every one met. ``syn/changed_units.py`` lists the units whose code, or the package
-items that they use, differ from a given revision, and it found no change in the other six,
-whose rows are from the previous runs. ``make pnr`` over all twelve was not run again.
+and ``syn/layout/report.py``. The lead port and the load replicator, the two units whose
+synthesized sources changed since the previous layout, were laid out again on the current
+RTL with ``PNR_CORES=2``, in 4 and 3 minutes, and ``report.py`` on the two reported both
+met. The load replicator first missed hold at BC by 0.4 ps, on an input that reaches the
+write data of a register file through hold buffers, and met it once hold repair aimed
+10 ps above zero (``HOLD_SLACK_MARGIN`` in its block of the layout settings).
+``syn/changed_units.py`` lists the units whose code, or the package items that they use,
+differ from a given revision, and it found no change in the other ten, whose rows are from
+the previous runs. ``make pnr`` over all twelve was not run again.
 
 Register files
 ~~~~~~~~~~~~~~
