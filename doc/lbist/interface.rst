@@ -5,8 +5,8 @@ The logic BIST ``hlsc_lbist_top`` tests a circuit under test (CUT) whose flops t
 integrator has stitched into scan chains. After reset, and on request from software, it
 loads pseudo-random patterns into the chains, applies at-speed capture pulses, compacts the
 unloaded responses into a MISR and compares the signature with an expected value. The
-result goes to the safety manager as a complementary pair before the CUT starts its
-mission. In manufacturing test the same decompressor and compactor serve a tester as scan
+result reaches the safety manager as a complementary pair in the cycle in which the CUT
+leaves reset, so the safety manager decides whether the CUT may take up its mission. In manufacturing test the same decompressor and compactor serve a tester as scan
 compression, or the chains are linked into a few long chains in bypass mode.
 
 The block is an IP of its own. It shares no package, interface or file list with the
@@ -53,6 +53,10 @@ Parameters
    * - ``PRPG_W``, ``MISR_W``
      - 32, 32
      - PRPG and MISR widths, each 8, 16 or 32.
+   * - ``SE_SETTLE_MIN``
+     - 1
+     - Fewest SE settle cycles the CUT needs, 1 to 15. The integrator's pipeline on
+       ``cut_se`` must reach every scan flop within this many cycles.
    * - ``CUT_RST_CYCLES``
      - 16
      - Counted CUT reset edges of the exit sequence, 2 to 255.
@@ -68,18 +72,22 @@ Parameters
      - Expected key-on signature, reset value of EXPECT. It is fixed with the CUT netlist.
    * - ``KEYON_CHAIN_MASK``
      - 0
-     - Static chain mask of the key-on profile, reset value of CHAIN_MASK.
+     - Static chain mask of the key-on profile, CHAINS bits, reset value of CHAIN_MASK. It
+       leaves at least one chain unmasked.
    * - ``KEYON_SHIFT_DIV``
      - 2
      - Shift divider D of the key-on profile: 1, 2, 4 or 8.
    * - ``KEYON_SE_SETTLE``
      - 2
-     - SE settle count S of the key-on profile, 1 to 15.
+     - SE settle count S of the key-on profile, ``SE_SETTLE_MIN`` to 15.
    * - ``KEYON_CAPTURE_PULSES``
      - 2
      - Capture pulses C of the key-on profile, 1 or 2.
 
-An illegal parameter value stops elaboration with an error.
+``CHAINS`` is at most 16 with an 8-bit PRPG and at most 64 with a 16-bit one, because the
+phase-shifter table holds distinct tap sets only for so many chains. MASK_CYCLES +
+FILL_CYCLES (below) is at least ``SE_SETTLE_MIN``. An illegal parameter value stops
+elaboration with an error.
 
 Ports
 -----
@@ -223,7 +231,9 @@ low.
      - Scan-out of every chain.
 
 ``cut_se`` has a high fanout and the integrator may pipeline it, on ``clk`` and never on
-``cut_clk``, so long as it reaches every scan flop within S cycles.
+``cut_clk``, so long as it reaches every scan flop within ``SE_SETTLE_MIN`` cycles. A start
+with a smaller SE settle count is refused, so every S that the block uses covers the
+pipeline.
 
 Operating states
 ----------------
@@ -249,10 +259,11 @@ After reset the block is in one of three states, chosen by the pins sampled in r
      - ATE bypass
      - The chains are linked into CHANNELS long chains.
 
-The latched copies hold until the next reset. From the first cycle after reset, a cycle in
+The pins are sampled at every reset edge and the last sample holds until the next reset,
+so the board keeps them stable over the whole reset. From the first cycle after reset, a cycle in
 which ``ate_mode`` or ``ate_bypass`` differs from its latched copy sets STATUS.PIN_ALARM
-and IRQ_STATUS.ALARM. The pins never change the state, so a glitch on a test pad cannot
-take over the CUT clock. To enter test, the tester sets the pins and then resets the block.
+and IRQ_STATUS.ALARM. After reset the pins never change the state, so a glitch on a test pad cannot take over
+the CUT clock. To enter test, the tester sets the pins and then resets the block.
 
 Reset and the exit sequence
 ---------------------------
@@ -289,7 +300,7 @@ well. Edges in reset and in cycle r are not counted and may fall inside the sett
 A reset in the middle of a run therefore gives the CUT at least CUT_RST_CYCLES reset edges
 after the reset ends, counted from the point where ``cut_se`` has settled, before the
 mission can start. STATUS.BUSY reads 1 during the exit sequence that follows a reset, from
-cycle r + 1 to the cycle before its last. That sequence does not raise ``lbist_done``,
+cycle r + 1 up to the cycle before ``cut_rst_n`` rises. That sequence does not raise ``lbist_done``,
 which stays 0 until a run ends.
 
 LBIST run
@@ -301,9 +312,10 @@ a = x + 2. In cycle a - 1 the controller is in init, and at E(a - 1):
 
 - the PRPG is loaded with SEED and the scan-in flops with the phase shifter of SEED, so the
   first shift edge takes a known bit on every chain;
-- the MISR, the pattern counter and the sample counter are cleared;
+- the MISR is set to all ones, and the pattern counter and the sample counter are cleared;
 - ``cut_se``, ``cut_test_mode`` and ``cut_rst_n`` become 1 and the CUT clock stops;
-- ``lbist_done`` becomes 0 and the result 10 with cause RUNNING.
+- ``lbist_done`` becomes 0 and the result 10 with cause RUNNING, and STATUS.KEYON becomes 1
+  for a key-on run and 0 for a software run.
 
 The run then takes P patterns. Load l (l = 0 to P) starts in cycle
 
@@ -322,9 +334,9 @@ Within every load and capture window:
    * - L(l) + N x D
      - ``cut_se`` low with the clock stopped (for l < P)
    * - L(l) + N x D + S + k, k = 0 to C - 1
-     - capture edges of pattern l, at full rate
+     - capture edges of pattern l, at full rate (for l < P)
    * - L(l) + N x D + S + C
-     - ``cut_se`` high with the clock stopped, S cycles before load l + 1
+     - ``cut_se`` high with the clock stopped, S cycles before load l + 1 (for l < P)
 
 No CUT edge happens in any other cycle of the run. ``cut_se`` changes only at the cycles
 named in the table, and the clock is stopped for S cycles after every change, so no edge
@@ -341,7 +353,9 @@ edge. Meanwhile the compactor drains, the MISR takes its last sample and the two
 comparators decide. ``lbist_done``, ``lbist_result``, STATUS.DONE, STATUS.RESULT,
 STATUS.CAUSE and IRQ_STATUS.DONE take the outcome in cycle d = e0 + S + CUT_RST_CYCLES +
 1, the cycle in which ``cut_rst_n`` rises. STATUS.BUSY reads 1 from cycle x + 1 (cycle a
-for a key-on run) to cycle d - 2, and 0 from cycle d - 1.
+for a key-on run) to cycle d - 1, and 0 from cycle d, together with the outcome. Every exit
+of a run, also after an abort, has d = e0 + S + CUT_RST_CYCLES + 1, and STATUS.CAUSE reads
+RUNNING until d.
 
 Timing figures
 ~~~~~~~~~~~~~~
@@ -418,8 +432,8 @@ The two comparators each work on their own registered copy of the signature and 
 The second copy is stored inverted. The copies and the two result bits carry a
 ``dont_touch`` attribute, because synthesis otherwise merges a register with its inverted
 twin into one flop and drives both result bits from it. Pass needs both
-comparators to find the copies equal, and the counters complete. INCOMPLETE ranks above the
-comparators, and DISAGREE above MISMATCH. 00 and 11 are never written, so one flipped bit
+comparators to find the copies equal, and the counters complete. The causes rank ABORT,
+INCOMPLETE, DISAGREE, MISMATCH, the first that applies. 00 and 11 are never written, so one flipped bit
 never turns a result into a pass, and the safety manager treats every value but 01 as not
 passed. The result and ``lbist_done`` hold until the next run starts or reset.
 
@@ -432,8 +446,9 @@ yet reached its exit sequence, the exit sequence starts with e0 = x + 2. If the 
 exit sequence starts in cycle x + 1, it goes on unchanged. The CUT can still
 get the edge of cycle x + 1. An abort that arrives during the exit sequence of a run (after
 the final load, during the compare, or during the reset edges) lets the sequence run on
-unchanged and only sets the outcome. An abort during the exit sequence that follows a reset
-is refused, because STATUS.BUSY reads 1 but no run is under way, so it returns PSLVERR.
+unchanged and only sets the outcome. The outcome is fixed in cycle d - 1, so an abort whose
+access phase is in that cycle is refused with PSLVERR, as is an abort during the exit
+sequence that follows a reset, because no run is under way.
 
 Scan compression for the tester
 -------------------------------
@@ -469,8 +484,10 @@ drives on ``ate_si`` in cycle w + k. The window has three parts, with MASK_CYCLE
 
 The window lasts MASK_CYCLES + FILL_CYCLES + N cycles (152 at the defaults). After it the
 CUT clock stays off until ``ate_se`` falls. A fall of ``ate_se`` inside a window ends the
-window: if the tester drives it low first in cycle n, the last shift edge can fall in
-cycle n + 1, and the next rise starts a new window. While the tester holds ``ate_se`` low,
+window: if the tester drives it low first in cycle n, the window's shift edges that fall in
+cycles up to n + 1 still happen and no later one does, and the next rise starts a new
+window. Between the rise of ``cut_se`` in cycle w + 2 and the first shift edge the window
+leaves MASK_CYCLES + FILL_CYCLES cycles, which covers the SE pipeline. While the tester holds ``ate_se`` low,
 every cycle with ``ate_capture`` high gives one capture edge two cycles later, so the
 tester forms the at-speed pulse pair and its own settle cycles. ``ate_capture`` is ignored
 while ``ate_se`` is high.
@@ -496,12 +513,15 @@ up to chain h x G + G - 1, followed by its scan-out flop. The link flops and the
 flop take their input at shift edges only, so the long chain has G x N + G - 1 stages from
 ``cut_si[h x G]`` to the scan-out flop.
 
-While the tester holds ``ate_se`` high in cycle n, the CUT gets a shift edge in cycle n +
-2, and chain h x G takes the bit that the tester drove on ``ate_si[h]`` in cycle n. The bit
-that the shift edge in cycle m takes from the last chain of long chain h is on
-``ate_so[h]`` from cycle m + 2 until the next shift edge of that chain's samples. With
-``ate_se`` low, ``ate_capture`` gives capture edges as in the compressed state. No mask and
-no PRPG are used.
+In bypass ``ate_capture`` is the tester's clock request whatever ``ate_se`` is. A cycle n
+in which the tester drives ``ate_se`` and ``ate_capture`` high gives a shift edge in cycle
+n + 2, and chain h x G takes the bit that the tester drove on ``ate_si[h]`` in cycle n. With
+``ate_se`` low, ``ate_capture`` gives capture edges as in the compressed state. The tester
+thus keeps the clock stopped for at least ``SE_SETTLE_MIN`` cycles after every change of
+``ate_se``, as the CUT's SE pipeline needs. The bit that the shift edge in cycle m takes
+from the last chain of long chain h is on ``ate_so[h]`` from cycle m + 2, and changes only
+two cycles after a later shift edge. No mask and no PRPG are used, and the link and
+scan-out flops are 0 after reset.
 
 PRPG, phase shifter, compactor and MISR
 ---------------------------------------
@@ -550,8 +570,10 @@ one pin. In an LBIST run the static CHAIN_MASK applies and the lines feed the MI
 compressed ATE state the per-pattern mask applies and the pins drive ``ate_so``. Lines
 above CHAINS - 1 (when CHAINS is less than MISR_W) are 0.
 
-The MISR is cleared at the init of a run and steps with u = the compactor lines on every
-tagged sample. The signature is its value after the last sample.
+The MISR is set to all ones at the init of a run and steps with u = the compactor lines on
+every tagged sample. Because it does not start from zero, a CUT whose scan-out stays at 0
+gives a signature that depends on P x N and is not 0, so a zero EXPECT left at its default
+never passes a dead CUT. The signature is its value after the last sample.
 
 Registers
 ---------
@@ -603,17 +625,17 @@ APB4, 32-bit registers, 12-bit address, no wait states. Every field not named re
      - STATUS
      - RO
      - [0] BUSY, [1] DONE, [3:2] RESULT, [6:4] CAUSE, [7] KEYON (the latest run was a
-       key-on run), [8] ATE_MODE, [9] ATE_BYPASS (latched), [10] PIN_ALARM (sticky until
+       key-on run, 0 after reset), [8] ATE_MODE, [9] ATE_BYPASS (latched), [10] PIN_ALARM (sticky until
        reset), [14:12] PHASE.
    * - 0x028
      - SIGNATURE
      - RO
-     - [MISR_W - 1:0] the MISR.
+     - [MISR_W - 1:0] the MISR. 0 after reset.
    * - 0x02C
      - PROGRESS
      - RO
-     - [15:0] capture windows completed in the current or latest run. It reads l + 1 from
-       cycle L(l) + N x D + S + C.
+     - [15:0] capture windows completed in the current or latest run, 0 after reset. It
+       reads l + 1 from cycle L(l) + N x D + S + C.
    * - 0x030
      - IRQ_STATUS
      - W1C
@@ -626,7 +648,7 @@ APB4, 32-bit registers, 12-bit address, no wait states. Every field not named re
      - CHAIN_MASK[k]
      - RW
      - Bit b masks chain 32 x k + b. k = 0 to ceil(CHAINS / 32) - 1. Reset:
-       ``KEYON_CHAIN_MASK``.
+       ``KEYON_CHAIN_MASK``. Bits of chains from CHAINS up read 0 and ignore writes.
 
 STATUS.PHASE: 0 idle, 1 init (cycle a - 1 to L(0) - 1, and a key-on run's cycle r), 2 load
 (L(l) to L(l) + N x D - 1), 3 settle (the SE settle cycles between a load and a capture,
@@ -657,9 +679,11 @@ An access that is refused returns PSLVERR in its access phase and changes nothin
      - PSLVERR
    * - START while STATUS.BUSY reads 1, or in an ATE state
      - PSLVERR, no run
-   * - START with PATTERNS or SEED zero, or CONFIG.SE_SETTLE zero
+   * - START with PATTERNS or SEED zero, CONFIG.SE_SETTLE below ``SE_SETTLE_MIN``, or every
+       chain masked in CHAIN_MASK
      - PSLVERR, no run
-   * - ABORT while no run is under way (STATUS.BUSY 0, or the exit sequence of a reset)
+   * - ABORT while no run is under way (STATUS.BUSY 0, or the exit sequence of a reset), or in
+       cycle d - 1 of a run
      - PSLVERR
    * - ABORT with the key during a run
      - exit sequence starts (see Abort), result 10, cause ABORT
@@ -671,4 +695,5 @@ An access that is refused returns PSLVERR in its access phase and changes nothin
      - reset values from the first reset edge, then the exit sequence or a key-on run;
        result 10, cause NONE
 
-Writes of zero to PATTERNS, SEED or SE_SETTLE are stored. Only a start checks them.
+Writes of zero to PATTERNS, SEED or SE_SETTLE, and of a mask of every chain, are stored.
+Only a start checks them.
