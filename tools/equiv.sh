@@ -4,6 +4,8 @@
 # STAGES_DIR is the --stages folder of the run that synthesized the netlist; NAME=VALUE are
 # the unit's parameters as synthesis was given them. Prints one line that starts with PASS or
 # FAIL and exits 0 only on eqcheck's exit 0.
+# EQUIV_FILELIST names the ASAP7 file list (the subsystem's unless set), and EQUIV_MACROS the
+# black boxes as MODULE=SOURCE words (the register file unless set, none when empty).
 set -u
 module=$1
 netlist=$2
@@ -14,6 +16,16 @@ shift 4
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 budget_s=${EQUIV_BUDGET_S:-3600}
 threads=${EQUIV_THREADS:-2}
+filelist=${EQUIV_FILELIST:-syn/hlsc_asap7.f}
+macros=${EQUIV_MACROS-fakeregfile_128x64=syn/asap7/fakeregfile_128x64.sv}
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+)
 
 fail() {
   echo "FAIL  $module: $*"
@@ -39,20 +51,32 @@ done
 
 # REFERENCE
 # The macros stay black boxes and are compared at their pins. Their Liberty view stays out of
-# the job, because eqcheck refuses a box that shadows a library cell.
+# the job, because eqcheck refuses a box that shadows a library cell. A kit cell that the RTL
+# instantiates, such as the clock gate of the logic BIST, is read from the kit's Liberty, so
+# that both designs hold the same cell and its pins are compared.
 cd "$root" || exit 1
-sources=$(grep -v '^#' syn/hlsc_asap7.f)
+[ -f "$filelist" ] || fail "no file list $filelist"
+sources=$(grep -v '^#' "$filelist")
+box_args=()
+box_sources=()
+for macro in $macros; do
+  box_args+=(--blackbox "${macro%%=*}")
+  box_sources+=("${macro#*=}")
+done
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
 # shellcheck disable=SC2086
-gatesyn ref --top "$module" "${params[@]}" --blackbox fakeregfile_128x64 --ignore-assertions \
+gatesyn ref --top "$module" "${params[@]}" "${lib_args[@]}" "${box_args[@]}" --ignore-assertions \
   --findings "$work/in/findings.txt" -o "$work/in/ref.v" \
-  $sources syn/asap7/fakeregfile_128x64.sv >"$work/ref.log" 2>&1 \
+  $sources "${box_sources[@]}" >"$work/ref.log" 2>&1 \
   || fail "no reference, see $work/ref.log"
 if grep -q '^stop' "$work/in/findings.txt"; then
   fail "reference stopped, see $work/in/findings.txt"
 fi
 
 # JOB
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cat >"$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -60,11 +84,7 @@ input_paths:
 verilog_design1_top: '$module'
 verilog_design2_top: '$module'
 liberty_files:
-  - '$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz'
-  - '$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz'
-  - '$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz'
-  - '$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib'
-  - '$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz'
+$(printf "  - '%s'\n" "${libs[@]}")
 mode: replace
 golden_x: free
 coarse_cells: true

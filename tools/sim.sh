@@ -1,13 +1,29 @@
 #!/usr/bin/env bash
-# Run one simulation: sim.sh [--netlist FILE] WORK_DIR FILELIST TOP SEED [PLUSARGS...]
+# Run one simulation:
+#   sim.sh [--netlist FILE [--random-cells SEED]] WORK_DIR FILELIST TOP SEED [PLUSARGS...]
 # SIM_CACHE names a cache folder that runs of one file list share. With --netlist the file
 # is a gate-level netlist on the kit's cell models, which run from X with their timing off.
+# --random-cells draws the start of the cells' registers instead (-initreg), which runs at
+# full speed where --two-state does not.
 set -euo pipefail
 netlist_args=()
-if [[ ${1:-} == --netlist ]]; then
-  netlist_args=(-nospecify "$2")
-  shift 2
-fi
+start_args=()
+while [[ ${1:-} == --* ]]; do
+  case $1 in
+    --netlist)
+      netlist_args=(-nospecify "$2")
+      shift 2
+      ;;
+    --random-cells)
+      start_args=(-initreg "random:$2")
+      shift 2
+      ;;
+    *)
+      echo "sim.sh: unknown option $1" >&2
+      exit 2
+      ;;
+  esac
+done
 work=$1
 filelist=$2
 top=$3
@@ -15,4 +31,5 @@ seed=$4
 shift 4
 cache=${SIM_CACHE:-$work/cache}
 mkdir -p "$work" "$cache"
-exec poppy sim --cache "$cache" -f "$filelist" "${netlist_args[@]}" --top "$top" --seed "$seed" "$@"
+exec poppy sim --cache "$cache" -f "$filelist" "${netlist_args[@]}" "${start_args[@]}" \
+  --top "$top" --seed "$seed" "$@"

@@ -46,7 +46,12 @@ close $handle
 # SETTINGS
 set_design_rules -same_polarity -no_loops
 set_reset_inputs rst_n
-set_thread_count 8
+# SYNTH_THREADS limits the threads where the machine is shared
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+} else {
+  set_thread_count 8
+}
 if {$top eq "hlsc_top"} {
   set_keep_hierarchy -in_place $unit_modules
 }

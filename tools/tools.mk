@@ -14,11 +14,13 @@ ELAB_LBIST_RUN = gatesyn lint --top hlsc_lbist_top --rules chip --no-latches --b
 SYNTH_RUN := TMPDIR=/tmp gatesyn tools/synth.tcl
 
 # LAYOUT
-# $(call PNR_RUN,MODULE,WORK_DIR,NETLIST) runs the stock flow on laypnr with a netlist from
-# SYNTH_RUN. A later call on the same folder must add -o with the full paths of the flow's
-# 1_2_yosys.v and 1_2_yosys.sdc, or every stage is built again.
+# $(call PNR_RUN,MODULE,WORK_DIR,NETLIST[,CONFIG]) runs the stock flow on laypnr with a netlist
+# from SYNTH_RUN. CONFIG is the design's config.mk, that of the subsystem unless given. A later
+# call on the same folder must add -o with the full paths of the flow's 1_2_yosys.v and
+# 1_2_yosys.sdc, or every stage is built again.
 PNR_EXE  := $(shell command -v laypnr)
-PNR_RUN   = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk \
+PNR_RUN   = $(MAKE) -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/$(if $(4),$(4),syn/layout/config.mk) \
             OPENROAD_EXE=$(PNR_EXE) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(2)) \
             SYNTH_NETLIST_FILES=$(abspath $(3))
 
