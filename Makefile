@@ -252,7 +252,7 @@ equiv-lbist:
 # for gate-level simulation is synthesized with them, apart from that of pnr-lbist.
 LBIST_GLS        := $(BUILD)/gls-lbist
 LBIST_KEYON_SVH  := dv/tests/cases/hlsc_lbist_keyon.svh
-LBIST_GLS_PARAMS := $(shell sed -n -e 's/.*TB_KEYON_EXPECT *= *\(.*\);/KEYON_EXPECT=\1/p' \
+LBIST_GLS_PARAMS  = $(shell sed -n -e 's/.*TB_KEYON_EXPECT *= *\(.*\);/KEYON_EXPECT=\1/p' \
                       -e 's/.*TB_KEYON_MASK *= *\(.*\);/KEYON_CHAIN_MASK=\1/p' $(LBIST_KEYON_SVH))
 
 gls-lbist:

@@ -1,0 +1,9 @@
++incdir+dv/tests/cases
++incdir+dv/lbist/tb
+-f dv/lbist/gate/cells_asap7.f
+dv/lbist/tb/hlsc_lbist_tb_pkg.sv
+dv/lbist/tb/hlsc_lbist_tb_cut.sv
+dv/lbist/tb/hlsc_lbist_tb_cut_mon.sv
+dv/lbist/tb/hlsc_lbist_tb_tester.sv
+dv/lbist/tb/hlsc_lbist_tb_top.sv
+dv/lbist/model/hlsc_lbist_ref.c
