@@ -300,7 +300,7 @@ well. Edges in reset and in cycle r are not counted and may fall inside the sett
 A reset in the middle of a run therefore gives the CUT at least CUT_RST_CYCLES reset edges
 after the reset ends, counted from the point where ``cut_se`` has settled, before the
 mission can start. STATUS.BUSY reads 1 during the exit sequence that follows a reset, from
-cycle r + 1 up to the cycle before ``cut_rst_n`` rises. That sequence does not raise ``lbist_done``,
+cycle r + 1 up to the cycle before ``cut_rst_n`` rises (r + S + CUT_RST_CYCLES + 1). That sequence does not raise ``lbist_done``,
 which stays 0 until a run ends.
 
 LBIST run
@@ -440,8 +440,8 @@ passed. The result and ``lbist_done`` hold until the next run starts or reset.
 Abort
 ~~~~~
 
-CTRL.ABORT with the key, written while STATUS.BUSY reads 1, ends the run with result 10 and
-cause ABORT, whatever phase it is in. If the access phase is in cycle x and the run has not
+CTRL.ABORT with the key, written while a run is under way and before cycle d - 1, ends the
+run with result 10 and cause ABORT, whatever phase it is in. If the access phase is in cycle x and the run has not
 yet reached its exit sequence, the exit sequence starts with e0 = x + 2. If the run's own
 exit sequence starts in cycle x + 1, it goes on unchanged. The CUT can still
 get the edge of cycle x + 1. An abort that arrives during the exit sequence of a run (after
