@@ -51,6 +51,13 @@ Block overview
 ``clk`` is low and gives ``gclk = clk & latched enable``. Synthesis maps it onto the kit's
 integrated clock-gate cell.
 
+The top level checks the parameters at elaboration. Besides the ranges of the
+specification it refuses a key-on SE settle count below ``SE_SETTLE_MIN``, a compressed
+window whose MASK_CYCLES + FILL_CYCLES fall short of ``SE_SETTLE_MIN``, a key-on mask of
+every chain, and more chains than the phase-shifter table holds for the PRPG width (16 for
+8 bits, 64 for 16 bits). ``SE_SETTLE_MIN`` itself reaches only the register file and the
+checkers.
+
 How the units meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -134,10 +141,11 @@ the clock controller that is loaded on entry to the step and flags its last cycl
 cycle ahead. The exit reset runs on an 8-bit counter loaded with CUT_RST_CYCLES.
 
 ``cut_test_mode`` falls when the exit counter is at 1 in the mission, so it is low in the
-last cycle of the exit sequence, and ``cut_rst_n`` rises one cycle later. BUSY is cleared
-at the same edge as test mode, so it reads 0 from d - 1. A START in cycle d - 1 is
-therefore accepted, and the sequencer goes from the last exit cycle straight to
-``SEQ_START``.
+last cycle of the exit sequence, and ``cut_rst_n`` rises one cycle later, in cycle d. BUSY
+is a flop of the next state and falls at the edge where ``cut_rst_n`` rises, so it reads 1
+up to d - 1 and 0 from d, together with the outcome. This holds for the exit that follows a
+reset as well. A START in cycle d - 1 is refused because BUSY still reads 1, so the
+sequencer always leaves the exit sequence for ``SEQ_IDLE`` or ``SEQ_ATE``.
 
 Reset and key-on
 ~~~~~~~~~~~~~~~~
@@ -146,9 +154,10 @@ The pins ``keyon_en``, ``ate_mode`` and ``ate_bypass`` are loaded into flops in 
 cycle and held afterwards. Every other flop has a synchronous reset, and the clock-enable
 flop resets to 1 so that the CUT clock runs free in reset. ``SEQ_BOOT`` decides in cycle r.
 A key-on run does its init at E(r), so a = r + 1. Otherwise the next state is
-``SEQ_EXIT_SETTLE`` and e0 = r + 1. In the ATE states the exit sequence ends in ``SEQ_ATE``
-with test mode held high. The pin alarm compares the pins with the latched copies from
-cycle r on.
+``SEQ_EXIT_SETTLE`` and e0 = r + 1. The key-on flag behind STATUS.KEYON resets to 0 and is
+written at every init, with 1 from ``SEQ_BOOT`` and 0 from ``SEQ_START``. In the ATE states
+the exit sequence ends in ``SEQ_ATE`` with test mode held high. The pin alarm compares the
+pins with the latched copies from cycle r on.
 
 Abort
 ~~~~~
@@ -157,16 +166,19 @@ An accepted ABORT in cycle x sets ``aborted_q`` and ``abort_pending_q`` at E(x).
 a run that is still before its exit sequence moves to ``SEQ_EXIT_SETTLE``, so e0 = x + 2
 and the edge of cycle x + 1 keeps the enable already decided for it. A run already in its
 exit sequence runs on, and only the cause changes. When the run's own exit starts in cycle
-x + 1 the abort also only sets the cause.
+x + 1 the abort also only sets the cause. The decide strobe of cycle d - 1 reads
+``aborted_q``, so an ABORT in that cycle would come too late. The register file refuses it
+on the run-end pulse of the same cycle.
 
 Clock controller
 ----------------
 
 ``ate_se`` and ``ate_capture`` pass through one input flop each. In ``SEQ_ATE`` the scan
 enable flop takes the registered ``ate_se``, so ``cut_se`` in cycle n + 2 is ``ate_se`` of
-cycle n, and the clock enable takes the registered capture request (ignored with the
-registered scan enable high) or, in the compressed state, the shift part of the load
-window. In bypass every cycle with the registered scan enable high enables a shift.
+cycle n. In the compressed state the clock enable takes the shift part of the load window,
+or the registered capture request while the registered scan enable is low. In bypass it
+takes the registered capture request alone, whatever the scan enable is. The tester thus
+times shifts and captures alike and can hold the clock while ``cut_se`` settles.
 
 In a load the slot counter runs from 0 to D - 1 and wraps through the mask D - 1 (D is a
 power of two). The enable for the next cycle is set when the next slot count equals D - 1,
@@ -192,7 +204,7 @@ the PRPG by one step, and shift edge s finds PS(R(FILL_CYCLES + s)).
 
 In bypass the scan-in flop of chain h x G follows the registered ``ate_si[h]`` every cycle,
 and the scan-in flop of every other chain is the link flop that takes the previous chain's
-``cut_so`` at a shift edge.
+``cut_so`` at a shift edge. The link flops and the scan-out flops reset to 0.
 
 Compactor and valid tags
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -233,12 +245,14 @@ which gives the latency of two cycles from the shift edge.
 MISR and compare
 ~~~~~~~~~~~~~~~~
 
-The MISR and the sample counter step on every tagged line in a run. The expected
-count P x N is a registered product of PATTERNS and the constant N. Two cycles before the
-end of the run (cycle d - 2, the freeze strobe) the four comparator copies and the count
-check are loaded. The MISR has taken its last sample by then, because d - 2 = e0 + S +
-CUT_RST_CYCLES - 1 is at least e0 + 2. In cycle d - 1 (the decide strobe) the two
-equalities and the cause priority are evaluated and the result pair and cause are written.
+The init sets the MISR to all ones and clears the sample counter, so a CUT whose scan-out
+stays 0 never signs to 0, while SIGNATURE reads 0 after reset. The MISR and the sample
+counter step on every tagged line in a run. The expected count P x N is a registered
+product of PATTERNS and the constant N. Two cycles before the end of the run (cycle d - 2,
+the freeze strobe) the four comparator copies and the count check are loaded. The MISR has
+taken its last sample by then, because d - 2 = e0 + S + CUT_RST_CYCLES - 1 is at least e0 +
+2. In cycle d - 1 (the decide strobe) the two equalities and the cause priority are
+evaluated and the result pair and cause are written.
 
 .. list-table::
    :header-rows: 1
@@ -270,11 +284,15 @@ ABORT sees BUSY as STATUS would read it. The access phase is ``psel``, ``penable
 ready flop together, and ``apb_prdata`` and ``apb_pslverr`` are 0 outside it. The accepted
 START reaches the sequencer in the same cycle, which puts the init in cycle x + 1. ABORT is
 accepted while BUSY is set by a run, which ``run_active`` tells apart from the exit
-sequence of a reset.
+sequence of a reset, and not in the run's last cycle.
+
+A START also needs PATTERNS and SEED nonzero, CONFIG.SE_SETTLE of at least
+``SE_SETTLE_MIN`` and one chain unmasked. The last test is an AND over the CHAIN_MASK flops,
+which holds only CHAINS bits, so the bits above read 0 and take no write.
 
 IRQ_STATUS.DONE is set by the run-end pulse of cycle d - 1 and reads 1 from cycle d, with
-``lbist_done``. IRQ_STATUS.ALARM and STATUS.PIN_ALARM are set at the end of the cycle in
-which a pin differs. ``irq`` is a flop of the enabled status bits.
+``lbist_done`` and the fall of BUSY. IRQ_STATUS.ALARM and STATUS.PIN_ALARM are set at the
+end of the cycle in which a pin differs. ``irq`` is a flop of the enabled status bits.
 
 How the timing figures are met
 ------------------------------
@@ -291,26 +309,28 @@ How the timing figures are met
 - Result latency. The last unload edge is e0 - 1, and d - (e0 - 1) = S + CUT_RST_CYCLES +
   2. The compare needs only the two cycles before d, which the exit always provides.
 - Abort, e0 = x + 2, as described above.
-- BUSY reads 1 from x + 1 (or a) to d - 2 and 0 from d - 1.
+- BUSY reads 1 from x + 1 (or a) to d - 1 and 0 from d.
 - ATE window. The window counter sees ``ate_se`` of cycle w in cycle w + 1, where it
   counts mask cycle 0. The enable for shift edge s is set in window cycle MASK_CYCLES +
   FILL_CYCLES + s, so the edge falls in cycle w + MASK_CYCLES + FILL_CYCLES + 2 + s, and its
-  sample reaches ``ate_so`` three cycles later.
+  sample reaches ``ate_so`` three cycles later. ``cut_se`` rises in cycle w + 2, so the
+  first shift edge comes MASK_CYCLES + FILL_CYCLES cycles after it.
 - Bypass. A bit on ``ate_si`` in cycle n is in the head scan-in flop in cycle n + 2, when
-  the shift edge enabled by ``ate_se`` of cycle n falls.
+  the shift edge requested by ``ate_capture`` and ``ate_se`` of cycle n falls.
 
 Timing at 333 MHz
 -----------------
 
-Every CUT port and every output except ``cut_clk``, ``apb_prdata`` and ``apb_pslverr``
-is a flop. The longest control path runs from the APB inputs through the START check into
-the sequencer's next state and the enable decode. It is a few gates deep because every
-terminal count (shift, pattern, timer, exit counter) is a registered flag or a compare on
-at most 8 bits. The sample counter (28 bits at N = 4,096) and the product P x N are the
-only wide arithmetic, and each has a full cycle. The phase shifter is a three-input XOR behind a
-three-way mux. Each compactor level is one registered XOR tree (CHAINS / MISR_W inputs per
-line and MISR_W / CHANNELS per pin). The two 32-bit equalities and the cause priority fit
-in the decide cycle.
+Every CUT port and every output except ``cut_clk``, ``apb_prdata`` and ``apb_pslverr`` is a
+flop. The longest control path runs from the APB inputs through the START check into the
+sequencer's next state and the enable decode. It is a few gates deep because every terminal
+count (shift, pattern, timer, exit counter) is a registered flag or a compare on at most 8
+bits. The START check's AND over the chain mask (1,024 inputs at most) starts at flops
+only, so it settles in parallel with the address decode. The sample counter (28 bits at N =
+4,096) and the product P x N are the only wide arithmetic, and each has a full cycle. The
+phase shifter is a three-input XOR behind a three-way mux. Each compactor level is one
+registered XOR tree (CHAINS / MISR_W inputs per line and MISR_W / CHANNELS per pin). The
+two 32-bit equalities and the cause priority fit in the decide cycle.
 
 Assertions
 ----------
@@ -318,5 +338,9 @@ Assertions
 Each unit has a checker module bound to it. They check the start and abort handshakes,
 the sequencer's legal states and step lengths, the exit sequence order, the enables in
 each state and the tester latency, the PRPG and scan-in flops moving only at their edges,
-the tag pipeline and the masked scan-out, the result pair and its cause, and the APB
-responder. The scan protocol at the CUT ports has a checker of its own bound to the top.
+the tag pipeline and the masked scan-out, the result pair and its cause ranking, BUSY
+against the state and the CUT reset release, and the APB responder. The scan protocol at
+the CUT ports has a checker of its own bound to the top. In the ATE states it checks that
+every bypass edge follows ``ate_capture``, that a compressed window shifts on its own
+schedule, that captures follow ``ate_capture`` with ``ate_se`` low, and that no edge falls
+within ``SE_SETTLE_MIN`` cycles of a change of ``cut_se``.

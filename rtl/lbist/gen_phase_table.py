@@ -329,6 +329,16 @@ def build_tables():
                 print(f"FAIL W={width} chain {chain}: phase {phase} does not hold")
                 failed = True
 
+        # Two chains with one tap set would receive the same bits
+        first_chain = {}
+        for chain, (taps, _) in enumerate(chosen):
+            key = tuple(sorted(taps))
+            if key in first_chain:
+                print(f"FAIL W={width} chains {first_chain[key]} and {chain}: same taps {key}")
+                failed = True
+            else:
+                first_chain[key] = chain
+
         phases = [phase for _, phase in chosen]
         counts = sorted({min(DEFAULT_CHAINS, len(chosen)), len(chosen)})
         for count in counts:

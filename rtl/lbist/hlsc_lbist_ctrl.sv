@@ -125,11 +125,7 @@ module hlsc_lbist_ctrl
       end
       SEQ_EXIT_RESET: begin
         if (exit_last) begin
-          if (cmd.start_req) begin
-            next_state = SEQ_START;
-          end else begin
-            next_state = ate_mode_q ? SEQ_ATE : SEQ_IDLE;
-          end
+          next_state = ate_mode_q ? SEQ_ATE : SEQ_IDLE;
         end
       end
       SEQ_ATE:   next_state = SEQ_ATE;
@@ -230,7 +226,7 @@ module hlsc_lbist_ctrl
   end
 
   // RUN STATUS
-  // BUSY falls one cycle before the end of the exit sequence, so a start in that cycle is taken.
+  // BUSY falls with the release of the CUT reset, in the cycle in which the outcome shows.
   logic busy_q;
   logic run_q;
   logic done_q;
@@ -238,9 +234,9 @@ module hlsc_lbist_ctrl
   logic aborted_q;
   logic busy_next;
 
-  assign busy_next = (next_state inside {SEQ_START, SEQ_INIT, SEQ_LOAD, SEQ_SETTLE_IN,
-                                         SEQ_CAPTURE, SEQ_SETTLE_OUT, SEQ_EXIT_SETTLE,
-                                         SEQ_EXIT_RESET}) && !exit_final_next;
+  assign busy_next = next_state inside {SEQ_START, SEQ_INIT, SEQ_LOAD, SEQ_SETTLE_IN,
+                                        SEQ_CAPTURE, SEQ_SETTLE_OUT, SEQ_EXIT_SETTLE,
+                                        SEQ_EXIT_RESET};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -264,10 +260,8 @@ module hlsc_lbist_ctrl
         done_q <= 1'b1;
       end
 
-      if (state_q == SEQ_BOOT && keyon_start) begin
-        keyon_run_q <= 1'b1;
-      end else if (cmd.start_req) begin
-        keyon_run_q <= 1'b0;
+      if (run_init) begin
+        keyon_run_q <= state_q == SEQ_BOOT;
       end
 
       if (cmd.abort_req) begin

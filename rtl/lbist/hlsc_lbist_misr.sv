@@ -37,7 +37,8 @@ module hlsc_lbist_misr
       misr_q         <= '0;
       sample_count_q <= '0;
     end else if (dp.init) begin
-      misr_q         <= '0;
+      // All ones, so a CUT whose scan-out stays 0 never signs to 0
+      misr_q         <= '1;
       sample_count_q <= '0;
     end else if (sample) begin
       misr_q         <= misr_step(misr_q, line.lines);

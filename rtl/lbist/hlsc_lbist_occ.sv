@@ -101,11 +101,13 @@ module hlsc_lbist_occ
   logic cut_se_next;
   logic tester_edge;
 
+  // In bypass the capture pin is the clock request for shifts as well, so the tester can
+  // hold the clock while cut_se settles. The compressed window shifts on its own.
   always_comb begin
     if (dp.compressed) begin
       tester_edge = occ.window_shift || (!tester_se_q && tester_capture_q);
     end else begin
-      tester_edge = tester_se_q || tester_capture_q;
+      tester_edge = tester_capture_q;
     end
   end
 

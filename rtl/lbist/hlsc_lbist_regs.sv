@@ -7,6 +7,7 @@ module hlsc_lbist_regs
     parameter int unsigned              CHANNELS             = 4,
     parameter int unsigned              PRPG_W               = 32,
     parameter int unsigned              MISR_W               = 32,
+    parameter int unsigned              SE_SETTLE_MIN        = 1,
     parameter int unsigned              CUT_RST_CYCLES       = 16,
     parameter logic        [      31:0] KEYON_SEED           = 32'h2545_F491,
     parameter int unsigned              KEYON_PATTERNS       = 4096,
@@ -75,11 +76,12 @@ module hlsc_lbist_regs
   assign word        = apb_paddr[APB_ADDR_W-1:2];
   assign mask_offset = word - MASK_WORD_BASE;
   assign in_mask     = word >= MASK_WORD_BASE && mask_offset < WORD_W'(MASK_WORDS);
+
+  // Bits of chains from CHAINS up have no flop and read 0
   always_comb begin
     mask_padded = '0;
     mask_padded[CHAINS-1:0] = chain_mask_q;
   end
-
 
   assign mask_words = mask_padded;
 
@@ -152,6 +154,7 @@ module hlsc_lbist_regs
   logic start_bit;
   logic abort_bit;
   logic key_ok;
+  logic all_masked;
   logic start_ok;
   logic abort_ok;
   logic ctrl_ok;
@@ -163,9 +166,11 @@ module hlsc_lbist_regs
   assign start_bit = apb_pwdata[CTRL_START];
   assign abort_bit = apb_pwdata[CTRL_ABORT];
   assign key_ok = apb_pwdata[CTRL_KEY_LSB+:16] == LBIST_KEY;
+  assign all_masked = &chain_mask_q;
   assign start_ok   = !cmd.busy && !cmd.ate_mode && patterns_q != '0 && seed_q != '0 &&
-                      se_settle_q != '0;
-  assign abort_ok = cmd.busy && cmd.run_active;
+                      se_settle_q >= SETTLE_W'(SE_SETTLE_MIN) && !all_masked;
+  // The outcome is decided in the run's last cycle, so an abort there would come too late
+  assign abort_ok = cmd.busy && cmd.run_active && !cmd.run_end;
   assign ctrl_ok = key_ok && (start_bit != abort_bit) && (start_bit ? start_ok : abort_ok);
 
   always_comb begin

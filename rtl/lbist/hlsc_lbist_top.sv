@@ -7,6 +7,7 @@ module hlsc_lbist_top
     parameter int unsigned              CHANNELS             = 4,
     parameter int unsigned              PRPG_W               = 32,
     parameter int unsigned              MISR_W               = 32,
+    parameter int unsigned              SE_SETTLE_MIN        = 1,
     parameter int unsigned              CUT_RST_CYCLES       = 16,
     parameter logic        [      31:0] KEYON_SEED           = 32'h2545_F491,
     parameter int unsigned              KEYON_PATTERNS       = 4096,
@@ -54,6 +55,13 @@ module hlsc_lbist_top
     input  logic [CHAINS-1:0] cut_so
 );
 
+  localparam int unsigned MASK_CYCLES = (CHANNELS == 0) ? 0 : CHAINS / CHANNELS;
+  localparam int unsigned FILL_CYCLES = (CHANNELS == 0) ? 0 : PRPG_W / CHANNELS;
+
+  // Chains with a tap set of their own in the phase-shifter table
+  localparam int unsigned PS_CHAINS = (PRPG_W == 8) ? hlsc_lbist_phase_pkg::PS_CHAINS_W8 :
+      (PRPG_W == 16) ? hlsc_lbist_phase_pkg::PS_CHAINS_W16 : hlsc_lbist_phase_pkg::PS_CHAINS_W32;
+
   // PARAMETER CHECKS
   if (!(PRPG_W inside {8, 16, 32})) begin : g_bad_prpg_w
     $error("PRPG_W must be 8, 16 or 32");
@@ -88,11 +96,24 @@ module hlsc_lbist_top
   if (!(KEYON_SHIFT_DIV inside {1, 2, 4, 8})) begin : g_bad_shift_div
     $error("KEYON_SHIFT_DIV must be 1, 2, 4 or 8");
   end
-  if (KEYON_SE_SETTLE == 0 || KEYON_SE_SETTLE > MAX_SETTLE) begin : g_bad_se_settle
-    $error("KEYON_SE_SETTLE must be 1 to %0d", MAX_SETTLE);
+  if (SE_SETTLE_MIN == 0 || SE_SETTLE_MIN > MAX_SETTLE) begin : g_bad_se_settle_min
+    $error("SE_SETTLE_MIN must be 1 to %0d", MAX_SETTLE);
+  end
+  if (KEYON_SE_SETTLE < SE_SETTLE_MIN || KEYON_SE_SETTLE > MAX_SETTLE) begin : g_bad_se_settle
+    $error("KEYON_SE_SETTLE must be SE_SETTLE_MIN to %0d", MAX_SETTLE);
   end
   if (!(KEYON_CAPTURE_PULSES inside {1, 2})) begin : g_bad_capture_pulses
     $error("KEYON_CAPTURE_PULSES must be 1 or 2");
+  end
+  if (&KEYON_CHAIN_MASK) begin : g_bad_chain_mask
+    $error("KEYON_CHAIN_MASK must leave at least one chain unmasked");
+  end
+  if (CHAINS > PS_CHAINS) begin : g_bad_chains_prpg
+    $error("CHAINS must be at most %0d with PRPG_W %0d", PS_CHAINS, PRPG_W);
+  end
+  // The mask and fill cycles of a compressed window are the SE settle before its first shift
+  if (CHANNELS != 0 && MASK_CYCLES + FILL_CYCLES < SE_SETTLE_MIN) begin : g_bad_window_lead
+    $error("MASK_CYCLES + FILL_CYCLES must be at least SE_SETTLE_MIN");
   end
 
   // INTERFACES
@@ -117,6 +138,7 @@ module hlsc_lbist_top
       .CHANNELS            (CHANNELS),
       .PRPG_W              (PRPG_W),
       .MISR_W              (MISR_W),
+      .SE_SETTLE_MIN       (SE_SETTLE_MIN),
       .CUT_RST_CYCLES      (CUT_RST_CYCLES),
       .KEYON_SEED          (KEYON_SEED),
       .KEYON_PATTERNS      (KEYON_PATTERNS),

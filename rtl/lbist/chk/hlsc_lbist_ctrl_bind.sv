@@ -11,6 +11,7 @@ bind hlsc_lbist_ctrl hlsc_lbist_ctrl_chk #(
     .busy         (busy_q),
     .run_active   (run_q),
     .done         (done_q),
+    .keyon_run    (keyon_run_q),
     .ate_mode     (ate_mode_q),
     .cut_test_mode(cut_test_mode),
     .cut_rst_n    (cut_rst_n),

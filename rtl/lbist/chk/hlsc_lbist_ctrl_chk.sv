@@ -13,6 +13,7 @@ module hlsc_lbist_ctrl_chk
     input logic                       busy,
     input logic                       run_active,
     input logic                       done,
+    input logic                       keyon_run,
     input logic                       ate_mode,
     input logic                       cut_test_mode,
     input logic                       cut_rst_n,
@@ -59,14 +60,14 @@ module hlsc_lbist_ctrl_chk
   // START AND ABORT HANDSHAKES
   a_start_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_req |-> !busy && !ate_mode && state inside {SEQ_IDLE, SEQ_EXIT_RESET});
+    start_req |-> !busy && !ate_mode && state == SEQ_IDLE);
 
   a_start_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_req |=> state == SEQ_START && busy && run_active && init);
 
   a_abort_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> busy && run_active);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> busy && run_active && !decide);
 
   a_start_abort_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(start_req && abort_req));
@@ -105,17 +106,44 @@ module hlsc_lbist_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (pre_exit && state != SEQ_START) || state == SEQ_EXIT_SETTLE |-> cut_test_mode);
 
+  // BUSY
+  a_busy_in_run_and_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == (pre_exit || in_exit));
+
+  // Taken as 0 in reset, because a reset clears BUSY without releasing the CUT
+  logic busy_before;
+
+  always_ff @(posedge clk) begin
+    busy_before <= rst_n && busy;
+  end
+
+  a_busy_falls_with_release :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_before && !busy |-> $rose(cut_rst_n));
+
   // RUN END
   a_freeze_then_decide :
   assert property (@(posedge clk) disable iff (!rst_n) freeze |=> decide);
 
   a_decide_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> run_active && in_exit && !busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide |-> run_active && state == SEQ_EXIT_RESET && busy);
+
+  a_outcome_with_release :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |=> !busy && done && cut_rst_n);
 
   a_done_rises_after_decide :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> $past(decide));
 
   a_done_clears_at_init :
   assert property (@(posedge clk) disable iff (!rst_n) init |=> !done);
+
+  // STATUS.KEYON
+  a_keyon_set_at_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init |=> keyon_run == ($past(
+      state
+  ) == SEQ_BOOT));
+
+  a_keyon_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !init |=> $stable(keyon_run));
 
 endmodule

@@ -1,7 +1,8 @@
 // Binds the decompressor's assertions.
 bind hlsc_lbist_decomp hlsc_lbist_decomp_chk #(
-    .CHAINS(CHAINS),
-    .PRPG_W(PRPG_W)
+    .CHAINS  (CHAINS),
+    .CHANNELS(CHANNELS),
+    .PRPG_W  (PRPG_W)
 ) u_decomp_chk (
     .clk        (clk),
     .rst_n      (rst_n),

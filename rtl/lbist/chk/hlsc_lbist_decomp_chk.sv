@@ -1,7 +1,8 @@
 // Assertions that the PRPG and the scan-in flops move only at shift edges, init and window cycles.
 module hlsc_lbist_decomp_chk #(
-    parameter int unsigned CHAINS = 64,
-    parameter int unsigned PRPG_W = 32
+    parameter int unsigned CHAINS   = 64,
+    parameter int unsigned CHANNELS = 4,
+    parameter int unsigned PRPG_W   = 32
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -32,6 +33,20 @@ module hlsc_lbist_decomp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     !bypass && !init && !shift_edge && !window_step |=> $stable(
       cut_si
+  ));
+
+  // Every scan-in flop but the head of a long chain is a link in bypass
+  localparam int unsigned GROUP = CHAINS / CHANNELS;
+
+  logic [CHAINS-1:0] links;
+
+  for (genvar c = 0; c < CHAINS; c++) begin : g_links
+    assign links[c] = c % GROUP != 0;
+  end
+
+  a_links_move_at_shift_edges :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass && !shift_edge |=> $stable(
+      cut_si & links
   ));
 
   a_window_parts_apart :

@@ -34,7 +34,14 @@ module hlsc_lbist_misr_chk
 
   a_init_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-    init |=> result == RESULT_FAIL && cause == CAUSE_RUNNING && misr == '0);
+    init |=> result == RESULT_FAIL && cause == CAUSE_RUNNING && misr == '1);
+
+  a_outcome_only_at_decide :
+  assert property (@(posedge clk) disable iff (!rst_n) !init && !decide |=> $stable(
+      result
+  ) && $stable(
+      cause
+  ));
 
   a_outcome_written :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -45,8 +52,21 @@ module hlsc_lbist_misr_chk
       match_a && match_b && count_complete && !aborted
   ));
 
+  // Causes rank ABORT, INCOMPLETE, DISAGREE, MISMATCH
   a_abort_wins :
   assert property (@(posedge clk) disable iff (!rst_n) decide && aborted |=> cause == CAUSE_ABORT);
+
+  a_incomplete_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide && !aborted && !count_complete |=> cause == CAUSE_INCOMPLETE);
+
+  a_disagree_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide && !aborted && count_complete && match_a != match_b |=> cause == CAUSE_DISAGREE);
+
+  a_mismatch_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide && !aborted && count_complete && !match_a && !match_b |=> cause == CAUSE_MISMATCH);
 
   a_no_sample_at_compare :
   assert property (@(posedge clk) disable iff (!rst_n) freeze || decide |-> !sample);

@@ -11,6 +11,7 @@ bind hlsc_lbist_occ hlsc_lbist_occ_chk u_occ_chk (
     .se_settle   (cfg.se_settle),
     .two_pulses  (cfg.two_pulses),
     .compressed  (dp.compressed),
+    .bypass      (dp.bypass),
     .window_shift(occ.window_shift),
     .ate_se      (ate_se),
     .ate_capture (ate_capture)

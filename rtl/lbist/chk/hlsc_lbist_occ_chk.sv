@@ -13,6 +13,7 @@ module hlsc_lbist_occ_chk
     input logic       [   SETTLE_W-1:0] se_settle,
     input logic                         two_pulses,
     input logic                         compressed,
+    input logic                         bypass,
     input logic                         window_shift,
     input logic                         ate_se,
     input logic                         ate_capture
@@ -69,6 +70,23 @@ module hlsc_lbist_occ_chk
   ) == SEQ_ATE && $past(
       ate_capture && !ate_se, 2
   ) |-> clk_en);
+
+  // In bypass every edge, shift or capture, is one the tester asked for with ate_capture
+  a_bypass_edge_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) state == SEQ_ATE && bypass && $past(
+      state, 2
+  ) == SEQ_ATE |-> clk_en == $past(
+      ate_capture, 2
+  ));
+
+  a_compressed_edges :
+  assert property (@(posedge clk) disable iff (!rst_n) state == SEQ_ATE && compressed && $past(
+      state, 2
+  ) == SEQ_ATE |-> clk_en == ($past(
+      window_shift
+  ) || $past(
+      ate_capture && !ate_se, 2
+  )));
 
   a_tester_no_capture_in_shift :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,8 +1,9 @@
 // Binds the register file's assertions.
 bind hlsc_lbist_regs hlsc_lbist_regs_chk #(
-    .CHAINS(CHAINS),
-    .PRPG_W(PRPG_W),
-    .MISR_W(MISR_W)
+    .CHAINS       (CHAINS),
+    .PRPG_W       (PRPG_W),
+    .MISR_W       (MISR_W),
+    .SE_SETTLE_MIN(SE_SETTLE_MIN)
 ) u_regs_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -16,6 +17,7 @@ bind hlsc_lbist_regs hlsc_lbist_regs_chk #(
     .abort_req     (cmd.abort_req),
     .busy          (cmd.busy),
     .run_active    (cmd.run_active),
+    .run_end       (cmd.run_end),
     .ate_mode      (cmd.ate_mode),
     .se_settle     (se_settle_q),
     .patterns      (patterns_q),

@@ -2,9 +2,10 @@
 module hlsc_lbist_regs_chk
   import hlsc_lbist_pkg::*;
 #(
-    parameter int unsigned CHAINS = 64,
-    parameter int unsigned PRPG_W = 32,
-    parameter int unsigned MISR_W = 32
+    parameter int unsigned CHAINS        = 64,
+    parameter int unsigned PRPG_W        = 32,
+    parameter int unsigned MISR_W        = 32,
+    parameter int unsigned SE_SETTLE_MIN = 1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -18,6 +19,7 @@ module hlsc_lbist_regs_chk
     input logic                  abort_req,
     input logic                  busy,
     input logic                  run_active,
+    input logic                  run_end,
     input logic                  ate_mode,
     input logic [  SETTLE_W-1:0] se_settle,
     input logic [ PATTERN_W-1:0] patterns,
@@ -50,10 +52,11 @@ module hlsc_lbist_regs_chk
   // REQUESTS
   a_start_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start_req |-> !busy && !ate_mode && patterns != '0 && seed != '0 && se_settle != '0);
+    start_req |-> !busy && !ate_mode && patterns != '0 && seed != '0 &&
+      se_settle >= SETTLE_W'(SE_SETTLE_MIN) && !(&chain_mask));
 
   a_abort_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> busy && run_active);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> busy && run_active && !run_end);
 
   a_requests_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)

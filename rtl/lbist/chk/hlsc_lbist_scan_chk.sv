@@ -2,8 +2,11 @@
 module hlsc_lbist_scan_chk
   import hlsc_lbist_pkg::*;
 #(
-    parameter int unsigned CHANNELS             = 4,
+    parameter int unsigned CHAINS               = 64,
     parameter int unsigned CHAIN_LEN            = 128,
+    parameter int unsigned CHANNELS             = 4,
+    parameter int unsigned PRPG_W               = 32,
+    parameter int unsigned SE_SETTLE_MIN        = 1,
     parameter int unsigned CUT_RST_CYCLES       = 16,
     parameter int unsigned KEYON_PATTERNS       = 4096,
     parameter int unsigned KEYON_SHIFT_DIV      = 2,
@@ -38,6 +41,7 @@ module hlsc_lbist_scan_chk
   localparam int unsigned LOAD_W = PATTERN_W + 1;
   localparam int unsigned STAMP_W = 32;
   localparam logic [COUNT_W-1:0] LOAD_CYCLES_MAX = COUNT_W'(MAX_CHAIN_LEN * 8);
+  localparam int unsigned WINDOW_LEAD = CHAINS / CHANNELS + PRPG_W / CHANNELS;
 
   typedef enum logic [3:0] {
     CUT_RESET,
@@ -78,6 +82,7 @@ module hlsc_lbist_scan_chk
   logic                  seen_rst_n;
   logic                  seen_keyon_en;
   logic                  seen_ate_mode;
+  logic                  seen_ate_bypass;
   logic                  seen_ate_pins;
   logic [           2:0] seen_ate_se;  // judged cycle and the two before it
   logic [           2:0] seen_ate_capture;
@@ -97,6 +102,7 @@ module hlsc_lbist_scan_chk
     seen_rst_n            <= rst_n;
     seen_keyon_en         <= keyon_en;
     seen_ate_mode         <= ate_mode;
+    seen_ate_bypass       <= ate_bypass;
     seen_ate_pins         <= ate_mode || ate_bypass || ate_se || ate_capture || (|ate_si);
     seen_ate_se           <= {seen_ate_se[1:0], ate_se};
     seen_ate_capture      <= {seen_ate_capture[1:0], ate_capture};
@@ -186,6 +192,7 @@ module hlsc_lbist_scan_chk
   logic       [          1:0] run_pulses;
   logic       [PATTERN_W-1:0] run_patterns;
   logic                       mission;
+  logic                       bypass;
   logic                       keyon_latched;
   logic                       abort_pending;
   logic                       run_aborted;
@@ -255,6 +262,7 @@ module hlsc_lbist_scan_chk
       phase_count   <= '0;
       keyon_latched <= seen_keyon_en;
       mission       <= !seen_ate_mode;
+      bypass        <= seen_ate_mode && seen_ate_bypass;
       abort_pending <= 1'b0;
       run_aborted   <= 1'b0;
       reset_exit    <= 1'b0;
@@ -287,21 +295,20 @@ module hlsc_lbist_scan_chk
         reset_exit  <= 1'b0;
       end else if (phase_last) begin
         case (phase)
-          CUT_IDLE, CUT_EXIT_LAST: begin
-            if (phase == CUT_EXIT_LAST && !reset_exit) begin
+          CUT_EXIT_LAST: begin
+            if (!reset_exit) begin
               done_expected <= 1'b1;
             end
-            if (!mission) begin
-              phase <= CUT_ATE;
-            end else if (start_taken) begin
+            phase <= mission ? CUT_IDLE : CUT_ATE;
+          end
+          CUT_IDLE: begin
+            if (start_taken) begin
               phase        <= CUT_INIT;
               run_aborted  <= 1'b0;
               run_settle   <= config_settle;
               run_div      <= config_div;
               run_pulses   <= config_pulses;
               run_patterns <= config_patterns;
-            end else begin
-              phase <= CUT_IDLE;
             end
           end
           CUT_INIT: begin
@@ -388,6 +395,18 @@ module hlsc_lbist_scan_chk
   // A key-on run releases the CUT reset at its init, with no exit sequence before it.
   assign keyon_release = phase == CUT_SETTLE_LOAD && load_index == '0 && phase_count == '0;
 
+  // COMPRESSED WINDOW
+  // Cycles for which the tester has held ate_se high, up to two cycles before the judged one.
+  // Shift edge s of a window falls when that run is WINDOW_LEAD + 1 + s long.
+  logic [COUNT_W-1:0] tester_se_run;
+  logic [COUNT_W-1:0] tester_se_run_q;
+  logic               window_shift_expected;
+
+  assign tester_se_run = !seen_ate_se[2] ? '0 :
+      (tester_se_run_q == LOAD_CYCLES_MAX) ? tester_se_run_q : tester_se_run_q + 1'b1;
+  assign window_shift_expected = tester_se_run > COUNT_W'(WINDOW_LEAD) &&
+      tester_se_run <= COUNT_W'(WINDOW_LEAD + CHAIN_LEN);
+
   always_ff @(posedge clk) begin
     since_se_change_q <= since_se_change;
     if (exempt || seen_shift_edge) begin
@@ -395,6 +414,7 @@ module hlsc_lbist_scan_chk
     end else if (since_shift_q != LOAD_CYCLES_MAX) begin
       since_shift_q <= since_shift_q + 1'b1;
     end
+    tester_se_run_q     <= tester_se_run;
     interval_shifts_q   <= interval_shifts;
     interval_captures_q <= interval_captures;
     reset_edges_q       <= reset_edges;
@@ -441,9 +461,26 @@ module hlsc_lbist_scan_chk
   a_ate_se_follows_tester :
   assert property (@(posedge clk) judged && phase == CUT_ATE |-> seen_se == seen_ate_se[2]);
 
-  a_ate_edges_on_command :
+  // In bypass ate_capture requests every edge, a shift with ate_se high or a capture without
+  a_bypass_edge_on_request :
   assert property (@(posedge clk)
-    judged && phase == CUT_ATE && seen_edge |-> seen_ate_se[2] || seen_ate_capture[2]);
+    judged && phase == CUT_ATE && bypass |-> seen_edge == seen_ate_capture[2]);
+
+  // Compressed windows shift on their own, and ate_capture counts only with ate_se low
+  a_window_shifts_as_scheduled :
+  assert property (@(posedge clk)
+    judged && phase == CUT_ATE && !bypass |-> seen_shift_edge == window_shift_expected);
+
+  a_capture_on_request :
+  assert property (@(posedge clk)
+    judged && phase == CUT_ATE && !bypass |->
+      seen_capture_edge == (seen_ate_capture[2] && !seen_ate_se[2]));
+
+  // The tester keeps the clock stopped while cut_se settles, and a window leaves its mask and
+  // fill cycles before the first shift
+  a_ate_no_edge_while_se_settles :
+  assert property (@(posedge clk)
+    judged && phase == CUT_ATE && seen_edge |-> since_se_change >= COUNT_W'(SE_SETTLE_MIN));
 
   // Loads and capture windows of a run
   a_shift_edges_apart :
@@ -481,8 +518,11 @@ module hlsc_lbist_scan_chk
 
   // Starts and the result
   a_start_only_when_idle :
+  assert property (@(posedge clk) judged && start_taken |-> mission && phase == CUT_IDLE);
+
+  a_start_settle_floor :
   assert property (@(posedge clk)
-    judged && start_taken |-> mission && phase inside {CUT_IDLE, CUT_EXIT_LAST});
+    judged && start_taken |-> config_settle >= SETTLE_W'(SE_SETTLE_MIN));
 
   a_done_as_scheduled :
   assert property (@(posedge clk) judged |-> seen_done == done_expected);
@@ -498,8 +538,11 @@ module hlsc_lbist_scan_chk
 endmodule
 
 bind hlsc_lbist_top hlsc_lbist_scan_chk #(
-    .CHANNELS            (CHANNELS),
+    .CHAINS              (CHAINS),
     .CHAIN_LEN           (CHAIN_LEN),
+    .CHANNELS            (CHANNELS),
+    .PRPG_W              (PRPG_W),
+    .SE_SETTLE_MIN       (SE_SETTLE_MIN),
     .CUT_RST_CYCLES      (CUT_RST_CYCLES),
     .KEYON_PATTERNS      (KEYON_PATTERNS),
     .KEYON_SHIFT_DIV     (KEYON_SHIFT_DIV),
