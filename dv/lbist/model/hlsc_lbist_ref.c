@@ -463,7 +463,7 @@ int lbist_ref_keyon_mask_word(int k) {
    and run 64 at a time, one per lane. Only the PRPG and the MISR are sequential. */
 int lbist_ref_run(int seed, int patterns, int shift_div, int se_settle, int capture_pulses_n) {
   int n = m.chain_len;
-  unsigned prpg, misr = 0;
+  unsigned prpg, misr = width_mask(m.misr_w);
   int unknown = 0;
   unsigned sample[MASK_WORDS], sample_u[MASK_WORDS];
 
@@ -513,6 +513,26 @@ int lbist_ref_run(int seed, int patterns, int shift_div, int se_settle, int capt
     }
   }
   m.run_unknown = unknown;
+  return (int)misr;
+}
+
+/* A dead CUT, whose scan-out stays at 0: the lines are 0 whatever the mask, so the MISR
+   only steps from all ones, once per tagged sample. */
+int lbist_ref_run_zero(int patterns) {
+  unsigned misr = width_mask(m.misr_w);
+  long samples = (long)patterns * m.chain_len;
+
+  m.run_unknown = 1;
+  if (!m.ready) {
+    fprintf(stderr, "lbist_ref: run before init\n");
+    return 0;
+  }
+  if (patterns < 1 || patterns > 65535) {
+    fprintf(stderr, "lbist_ref: %d patterns refused\n", patterns);
+    return 0;
+  }
+  for (long k = 0; k < samples; k++) misr = galois_step(m.misr_w, misr, 0);
+  m.run_unknown = 0;
   return (int)misr;
 }
 

@@ -29,6 +29,7 @@ void lbist_ref_set_mask_word(int k, int bits);
 
 /* LBIST RUN */
 int lbist_ref_run(int seed, int patterns, int shift_div, int se_settle, int capture_pulses);
+int lbist_ref_run_zero(int patterns); /* scan-out held at 0 */
 int lbist_ref_run_unknown(void);
 int lbist_ref_keyon_signature(void);
 int lbist_ref_keyon_mask_word(int k); /* chains holding unknown flops */

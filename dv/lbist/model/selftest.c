@@ -44,6 +44,7 @@ typedef struct {
 typedef struct {
   int chains, len, channels, prpg_w, misr_w;
   int fault_kind, fault_node;
+  int dead; /* scan-out held at 0 */
   unsigned char mask[1024];
 } cfg_t;
 
@@ -184,7 +185,7 @@ static unsigned slow_run(const net_t *net, const cfg_t *cfg, unsigned seed, int 
   int n = net->len, w = cfg->prpg_w, mw = cfg->misr_w;
   int t = n * d + 2 * s + c;
   long a = 1, load0 = a + s, e0 = load0 + (long)patterns * t + n * d;
-  unsigned char prpg[32], misr[32] = {0}, zero[32] = {0};
+  unsigned char prpg[32], misr[32], zero[32] = {0};
   unsigned char si[1024], sample[1024], so_flop[1024], lines[32] = {0}, lines_x[32] = {0};
   int so_tag = 0, lines_tag = 0;
   unsigned signature = 0;
@@ -193,6 +194,7 @@ static unsigned slow_run(const net_t *net, const cfg_t *cfg, unsigned seed, int 
   *unknown = 0;
   cut_new(&cut, net, cfg, X);
   for (int i = 0; i < w; i++) prpg[i] = (unsigned char)((seed >> i) & 1u);
+  for (int j = 0; j < mw; j++) misr[j] = 1;
   for (int k = 0; k < net->chains; k++) si[k] = (unsigned char)slow_phase(w, k, prpg);
   memset(so_flop, 0, sizeof(so_flop));
 
@@ -230,7 +232,10 @@ static unsigned slow_run(const net_t *net, const cfg_t *cfg, unsigned seed, int 
     cut_cycle(&cut, edge, si, sample);
     so_tag = 0;
     if (edge == 1) {
-      memcpy(so_flop, sample, (size_t)net->chains);
+      if (cfg->dead)
+        memset(so_flop, 0, (size_t)net->chains);
+      else
+        memcpy(so_flop, sample, (size_t)net->chains);
       so_tag = tag;
       slow_step(w, prpg, zero);
       for (int k = 0; k < net->chains; k++) si[k] = (unsigned char)slow_phase(w, k, prpg);
@@ -526,6 +531,102 @@ static void test_runs_large(const char *table, const net_t *net) {
   expect(stuck_found > 0, "large table: a stuck-at fault detected");
   snprintf(what, sizeof(what), "large table: slow and fast runs agree (%d of %d)", agree, runs);
   expect(agree == runs, what);
+}
+
+/* DEAD CUT */
+/* With the scan-out at 0 the MISR only multiplies its all-ones start by x once per sample,
+   so the signature is x^(P x N) (x^(W-1) + ... + 1) modulo p(x). */
+static void test_dead_cut(const char *small, const net_t *small_net, const char *large,
+                          const net_t *large_net) {
+  static const int widths[][3] = {{8, 8, 4}, {16, 16, 2}, {32, 32, 4}, {8, 32, 8}, {32, 8, 1}};
+  static const int counts[] = {1, 2, 5, 64, 65, 300};
+  int slow_ok = 1, formula_ok = 1, masked_ok = 1, nonzero = 1, known = 1, distinct = 1;
+  int runs = 0;
+  char what[160];
+
+  for (int i = 0; i < (int)(sizeof(widths) / sizeof(widths[0])); i++) {
+    cfg_t cfg;
+    int mw = widths[i][1];
+    uint64_t ones = mw == 32 ? 0xFFFFFFFFull : ((uint64_t)1 << mw) - 1;
+    uint64_t poly = (uint64_t)(unsigned)lbist_ref_poly(mw);
+    unsigned previous = 0;
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.chains = small_net->chains;
+    cfg.len = small_net->len;
+    cfg.prpg_w = widths[i][0];
+    cfg.misr_w = mw;
+    cfg.channels = widths[i][2];
+    if (lbist_ref_init(small, cfg.chains, cfg.len, cfg.channels, cfg.prpg_w, mw, 16)) {
+      expect(0, "init of the small table for the dead CUT");
+      return;
+    }
+    for (int j = 0; j < (int)(sizeof(counts) / sizeof(counts[0])); j++) {
+      int p = counts[j], unknown;
+      unsigned seed = (rnd() & (cfg.prpg_w == 32 ? 0xFFFFFFFFu : (1u << cfg.prpg_w) - 1)) | 1u;
+      unsigned zero = (unsigned)lbist_ref_run_zero(p);
+      unsigned formula = (unsigned)mulmod(ones, powmod_x((uint64_t)p * (uint64_t)cfg.len, mw, poly),
+                                          mw, poly);
+      unsigned slow, masked;
+
+      known &= !lbist_ref_run_unknown();
+      cfg.dead = 1;
+      for (int k = 0; k < cfg.chains; k++) cfg.mask[k] = (unsigned char)(rnd() & 1u);
+      model_setup(&cfg);
+      slow = slow_run(small_net, &cfg, seed, p, 1 << (rnd() % 4), 1 + (int)(rnd() % 3),
+                      1 + (int)(rnd() % 2), &unknown);
+      if (slow != zero || unknown) slow_ok = 0;
+
+      /* every chain masked gives the same lines as a dead CUT */
+      cfg.dead = 0;
+      for (int k = 0; k < cfg.chains; k++) cfg.mask[k] = 1;
+      model_setup(&cfg);
+      masked = (unsigned)lbist_ref_run((int)seed, p, 2, 2, 2);
+      if (masked != zero || lbist_ref_run_unknown()) masked_ok = 0;
+
+      if (formula != zero) formula_ok = 0;
+      if (zero == 0) nonzero = 0;
+      if (j > 0 && zero == previous) distinct = 0;
+      previous = zero;
+      runs++;
+    }
+  }
+
+  /* default geometry and the key-on pattern count */
+  if (lbist_ref_init(large, 64, 128, 4, 32, 32, 16)) {
+    expect(0, "init of the large table for the dead CUT");
+    return;
+  }
+  {
+    cfg_t cfg;
+    int unknown;
+    unsigned zero = (unsigned)lbist_ref_run_zero(3);
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.chains = 64;
+    cfg.len = 128;
+    cfg.channels = 4;
+    cfg.prpg_w = 32;
+    cfg.misr_w = 32;
+    cfg.dead = 1;
+    model_setup(&cfg);
+    if ((unsigned)slow_run(large_net, &cfg, 0x2545F491u, 3, 2, 2, 2, &unknown) != zero || unknown)
+      slow_ok = 0;
+    zero = (unsigned)lbist_ref_run_zero(LBIST_REF_KEYON_PATTERNS);
+    if (zero != (unsigned)mulmod(0xFFFFFFFFull, powmod_x(4096ull * 128ull, 32, 0x00400007ull), 32,
+                                 0x00400007ull))
+      formula_ok = 0;
+    if (zero == 0) nonzero = 0;
+    printf("dead CUT, key-on pattern count: signature %08X\n", zero);
+  }
+  lbist_ref_set_fault(0, 0);
+
+  snprintf(what, sizeof(what), "dead CUT: model equals the slow run with cut_so at 0 (%d runs)",
+           runs);
+  expect(slow_ok, what);
+  expect(formula_ok, "dead CUT: signature is x^(P x N) times all ones modulo p(x)");
+  expect(masked_ok, "dead CUT: equals a run with every chain masked");
+  expect(nonzero, "dead CUT: signature never 0");
+  expect(distinct, "dead CUT: signature changes with P");
+  expect(known, "dead CUT: signature known");
 }
 
 /* ATE COMPRESSED */
@@ -835,6 +936,7 @@ int main(int argc, char **argv) {
   test_compactor(small, 8, 6, 8, 8);
   test_runs_small(small, &small_net);
   test_runs_large(large, &large_net);
+  test_dead_cut(small, &small_net, large, &large_net);
   test_ate(large, &large_net);
   test_escape(scratch);
   test_bypass(large, &large_net);

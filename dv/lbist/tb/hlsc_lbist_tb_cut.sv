@@ -34,6 +34,17 @@ module hlsc_lbist_tb_cut #(
   // moves the head instead of every bit.
   word_t ring[CHAIN_LEN];
   int head;
+  word_t scan_out;
+
+  // DEAD SCAN-OUT
+  // A clamp holds cut_so at 0 while the chains go on shifting, as a broken scan path would
+  bit so_clamp = 1'b0;
+
+  assign cut_so = so_clamp ? '0 : scan_out;
+
+  function automatic void clamp_scan_out(input bit on);
+    so_clamp = on;
+  endfunction
 
   // FAULT
   int fault_kind;
@@ -272,7 +283,7 @@ module hlsc_lbist_tb_cut #(
     init_kind = "unknown";
     void'($value$plusargs("cut_init=%s", init_kind));
     fill(1'bx, init_kind == "random");
-    cut_so = ring[slot(CHAIN_LEN-1)];
+    scan_out = ring[slot(CHAIN_LEN-1)];
   end
 
   always @(negedge clk) begin
@@ -306,7 +317,7 @@ module hlsc_lbist_tb_cut #(
       if (at_speed) at_speed_edges++;
     end
     last_edge_cycle = cycle_index;
-    cut_so <= ring[slot(CHAIN_LEN-1)];
+    scan_out <= ring[slot(CHAIN_LEN-1)];
   end
 
 endmodule

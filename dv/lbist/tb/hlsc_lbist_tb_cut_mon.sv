@@ -2,7 +2,8 @@
 
 module hlsc_lbist_tb_cut_mon #(
     parameter int CHAIN_LEN = 128,
-    parameter int CUT_RST_CYCLES = 16
+    parameter int CUT_RST_CYCLES = 16,
+    parameter int SE_SETTLE_MIN = 1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -199,8 +200,9 @@ module hlsc_lbist_tb_cut_mon #(
     end
     start_access = -1;
     abort_access = -1;
-    if (run_patterns == 0 || run_settle == 0)
-      violation(a, "a run started with PATTERNS or SE_SETTLE zero");
+    if (run_patterns == 0 || run_settle < SE_SETTLE_MIN)
+      violation(a, $sformatf(
+                "a run started with PATTERNS %0d, SE_SETTLE %0d", run_patterns, run_settle));
   endfunction
 
   function automatic void count_edge(input longint m, input logic se);

@@ -27,6 +27,7 @@ package hlsc_lbist_tb_pkg;
     int se_settle,
     int capture_pulses
   );
+  import "DPI-C" function int lbist_ref_run_zero(int patterns);
   import "DPI-C" function int lbist_ref_run_unknown();
   import "DPI-C" function int lbist_ref_period(
     int shift_div,

@@ -1,7 +1,8 @@
 `timescale 1ns / 1ps
 
 module hlsc_lbist_tb_tester #(
-    parameter int CHANNELS = 4
+    parameter int CHANNELS = 4,
+    parameter int SE_SETTLE_MIN = 1
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -40,6 +41,24 @@ module hlsc_lbist_tb_tester #(
   longint unsigned now = 0;
 
   always @(posedge clk) now <= now + 1;
+
+  // SCAN ENABLE SETTLE
+  // se_level is ate_se of the latest cycle that an edge has sampled, and se_change the first
+  // cycle at that level. A clock request must wait SE_SETTLE_MIN cycles after every change.
+  logic se_level = 1'b0;
+  longint unsigned se_change = 0;
+
+  always @(posedge clk) begin
+    if (ate_se !== se_level) begin
+      se_level  <= ate_se;
+      se_change <= now;
+    end
+  end
+
+  function automatic longint unsigned se_settled_from();
+    if (ate_se !== se_level) return now + SE_SETTLE_MIN;
+    return se_change + SE_SETTLE_MIN;
+  endfunction
 
   // RANDOM BITS
   int unsigned random_state = 32'h2F6B_5A11;
@@ -163,6 +182,16 @@ module hlsc_lbist_tb_tester #(
   task automatic step();
     @(posedge clk);
     #1;
+  endtask
+
+  // Clock requests held low until ate_se has settled at its current level
+  task automatic settle();
+    ate_capture = 1'b0;
+    while (now < se_settled_from()) begin
+      ate_si = CHANNELS'(next_bits());
+      step();
+    end
+    ate_si = '0;
   endtask
 
   function automatic void set_mode(input bit mode, input bit bypass);
@@ -345,13 +374,13 @@ module hlsc_lbist_tb_tester #(
   endtask
 
   // CAPTURE
-  // Pulses in consecutive cycles from the current one, with ate_se low. Two make an
-  // at-speed pair.
+  // Pulses in consecutive cycles once ate_se has settled low. Two make an at-speed pair.
   task automatic capture(input int pulses, input bit bypass);
     if (short_pending()) so_error("capture after a window cut short");
     if (bypass) lbist_ref_bypass_capture(pulses);
     else lbist_ref_ate_capture(pulses);
     ate_se = 1'b0;
+    settle();
     for (int p = 0; p < pulses; p++) begin
       ate_capture = 1'b1;
       ate_si = CHANNELS'(next_bits());
@@ -363,21 +392,34 @@ module hlsc_lbist_tb_tester #(
   endtask
 
   // BYPASS SHIFT
-  // ate_se high for `count` cycles with random channel bits. Every cycle gives a shift
+  // ate_se rises and settles, then `count` cycles with ate_capture high each give a shift
   // edge two cycles later, whose scan-out bits are on ate_so two cycles after that. With
-  // capture_every nonzero, ate_capture is high in every capture_every-th cycle, where it
-  // must be ignored.
-  task automatic bypass_shift(input int count, input int capture_every);
+  // gap_every nonzero, every gap_every-th cycle of the burst keeps ate_capture low with
+  // ate_se high, which must give no edge. Returns with ate_se low.
+  task automatic bypass_shift(input int count, input int gap_every, output int gaps);
     int bits;
     int out;
-    for (int i = 0; i < count; i++) begin
-      bits = int'(next_bits() >> 8) & ((1 << CHANNELS) - 1);
-      out  = lbist_ref_bypass_shift(bits);
-      so_expect(now + 4, out, lbist_ref_bypass_unknown());
-      expect_edge(now + 2, 1'b1);
-      ate_se = 1'b1;
+    int shifts;
+    int index;
+    gaps   = 0;
+    ate_se = 1'b1;
+    settle();
+    shifts = 0;
+    index  = 0;
+    while (shifts < count) begin
+      bits   = int'(next_bits() >> 8) & ((1 << CHANNELS) - 1);
       ate_si = CHANNELS'(bits);
-      ate_capture = capture_every > 0 && i % capture_every == capture_every - 1;
+      if (gap_every > 0 && index % gap_every == gap_every - 1) begin
+        ate_capture = 1'b0;
+        gaps++;
+      end else begin
+        out = lbist_ref_bypass_shift(bits);
+        so_expect(now + 4, out, lbist_ref_bypass_unknown());
+        expect_edge(now + 2, 1'b1);
+        ate_capture = 1'b1;
+        shifts++;
+      end
+      index++;
       step();
     end
     ate_se = 1'b0;

@@ -183,11 +183,22 @@
       longint a;
       longint d;
       logic [31:0] progress;
+      logic [31:0] value;
       start_run(profile, expect_value, x);
       a = x + 2;
       d = a + model_run_cycles(profile);
-      wait_until(a);
-      check(lbist_done === 1'b0, $sformatf("%s: lbist_done %b in cycle a", label, lbist_done));
+
+      // The init sets the MISR to all ones, and no sample reaches it before load 1
+      read_reg(REG_SIGNATURE, value);
+      check(last_access == a && value == MISR_ONES,
+            $sformatf("%s: SIGNATURE %08h in cycle %0d, all ones in a = %0d", label, value,
+                      last_access, a));
+      check(lbist_done === 1'b0, $sformatf("%s: lbist_done %b after the start", label,
+                                           lbist_done));
+      read_status(value);
+      check(status_busy(value) && !status_done(value) && !status_keyon(value) &&
+            status_cause(value) == CAUSE_RUNNING && status_result(value) == RESULT_FAIL,
+            $sformatf("%s: STATUS %08h in cycle a + 2", label, value));
       wait_done(model_run_cycles(profile) + 200);
       check(longint'(cycle) == d, $sformatf("%s: lbist_done rose in cycle %0d, %0d expected", label,
                                             cycle, d));
@@ -300,8 +311,9 @@
           check(lbist_done === 1'b1, "lbist_done low after cycle d");
         end else begin
           status_at(d - 1, status);
-          check(!status_busy(status) && !status_done(status) &&
-                status_cause(status) == CAUSE_RUNNING,
+          check(status_busy(status) && !status_done(status) &&
+                status_result(status) == RESULT_FAIL && status_cause(status) == CAUSE_RUNNING &&
+                status_phase(status) == PHASE_EXIT_RESET,
                 $sformatf("STATUS %08h in cycle d - 1", status));
           wait_done(100);
           check(longint'(cycle) == d, $sformatf("lbist_done in cycle %0d, %0d expected", cycle, d));
@@ -585,6 +597,7 @@
       longint      event_cycle;
       longint      read_cycle;
       int unsigned phase;
+      logic [31:0] status;
       bit          err;
       string       label;
 
@@ -602,6 +615,10 @@
       if (at == AT_COMPARE || at == AT_EXIT) e0 = run_exit(profile, a);
       else e0 = event_cycle + 2;
       d = e0 + profile.se_settle + CUT_RST_CYCLES + 1;
+      status_at(d - 1, status);
+      check(status_busy(status) && !status_done(status) && status_result(status) == RESULT_FAIL &&
+            status_cause(status) == CAUSE_RUNNING && status_phase(status) == PHASE_EXIT_RESET,
+            $sformatf("%s: STATUS %08h in cycle d - 1", label, status));
       wait_done(d - longint'(cycle) + 200);
       check(longint'(cycle) == d, $sformatf("%s: lbist_done in cycle %0d, %0d expected", label,
                                             cycle, d));
@@ -632,7 +649,7 @@
       wait_cycles(30);
       abort_run(at);
       if (at == AT_EXIT) begin
-        // In cycle d - 2 the run is still busy, in d - 1 it is not
+        // An ABORT in cycle d - 2 is taken, one in d - 1 meets the outcome and is refused
         abort_last_cycles();
       end
       passing_run("run after the abort", make_profile(3, 1, 2, 2));
@@ -668,6 +685,7 @@
       longint      e0;
       longint      rise;
       logic [31:0] status;
+      logic [31:0] value;
       bit          err;
 
       e0 = r + 1;
@@ -681,6 +699,10 @@
             $sformatf("%s: STATUS %08h in cycle r + 1", label, status));
       abort_at(r + 4, err);
       check(err, $sformatf("%s: ABORT taken in the exit sequence of a reset", label));
+      status_at(rise - 1, status);
+      check(status_busy(status) && !status_done(status) && status_cause(status) == CAUSE_NONE &&
+            status_phase(status) == PHASE_EXIT_RESET,
+            $sformatf("%s: STATUS %08h in the cycle before cut_rst_n rises", label, status));
       wait_until(rise + 2);
       check(u_mon.exit_after_reset && u_mon.exit_start == e0 && u_mon.exit_end == rise,
             $sformatf("%s: reset exit sequence from %0d to %0d, %0d to %0d expected", label,
@@ -691,6 +713,11 @@
             $sformatf("%s: lbist_done %b, lbist_result %b after the reset", label, lbist_done,
                       lbist_result));
       expect_status(label, 1'b0, 1'b0, RESULT_FAIL, CAUSE_NONE, PHASE_IDLE);
+      read_reg(REG_SIGNATURE, value);
+      check(value == 0, $sformatf("%s: SIGNATURE %08h after the reset", label, value));
+      read_reg(REG_PROGRESS, value);
+      check(value == 0, $sformatf("%s: PROGRESS %08h after the reset", label, value));
+      check(!status_keyon(status), $sformatf("%s: STATUS.KEYON after the reset", label));
     endtask
 
     task reset_in_run(input when_e at, input int cycles);
@@ -768,6 +795,18 @@
                       u_mon.run_start, u_mon.run_aborted));
       check_outcome("aborted key-on run", CAUSE_ABORT, '0, 1'b1, 1'b0);
       passing_run("software run after key-on", make_profile(3, 1, 2, 2));
+
+      // A reset in the load of a key-on run leaves STATUS.KEYON 0
+      reset_dut(3, 1'b1);
+      r = reset_release;
+      keyon_en = 1'b0;
+      status_at(r + 1, status);
+      check(status_busy(status) && status_keyon(status) && status_cause(status) == CAUSE_RUNNING,
+            $sformatf("STATUS %08h in the first cycle of the second key-on run", status));
+      wait_until(load_start(keyon, r + 1, 0) + 30);
+      reset_dut(3, 1'b0);
+      check_reset_exit("reset in a key-on run", reset_release);
+      check(u_mon.run_keyon && u_mon.run_interrupted, "monitor did not see the key-on run cut");
     endtask
 
     // COMPARATORS
@@ -839,6 +878,41 @@
       passing_run("first seed", first);
       passing_run("second seed", second);
       passing_run("first seed again", first);
+    endtask
+
+    // DEAD CUT
+    // With the scan-out held at 0 the MISR steps from all ones on zero lines alone, so a zero
+    // EXPECT fails and the signature is the model's for an all-zero response, whatever the
+    // mask. The second run leaves the unknown chains open, which the clamp hides.
+    task test_dead_cut();
+      profile_t    profile;
+      logic [31:0] dead;
+      logic [31:0] live;
+      string       label;
+
+      reset_dut(3, 1'b0);
+      wait_cycles(30);
+      u_cut.clamp_scan_out(1'b1);
+      for (int pass = 0; pass < 2; pass++) begin
+        profile = pass == 0 ? make_profile(6, 2, 2, 2) : make_profile(3, 1, 1, 1);
+        label = pass == 0 ? "dead scan-out" : "dead scan-out, no chain masked";
+        if (pass == 1) set_chain_mask('0);
+        else begin
+          live = model_signature(profile);
+          check(lbist_ref_run_unknown() == 0, $sformatf("%s: model signature unknown", label));
+        end
+        dead = lbist_ref_run_zero(profile.patterns);
+        check(lbist_ref_run_unknown() == 0 && dead != 0,
+              $sformatf("%s: all-zero response gives %08h in the model", label, dead));
+        if (pass == 0)
+          check(dead != live, $sformatf("%s: live and dead CUT give one signature", label));
+        $display("cycle %0d: %s, %s, signature %08h", cycle, label, profile_text(profile), dead);
+        software_run(label, profile, 32'h0, CAUSE_MISMATCH, dead);
+      end
+
+      u_cut.clamp_scan_out(1'b0);
+      set_chain_mask(TB_KEYON_MASK);
+      passing_run("scan-out released", make_profile(6, 2, 2, 2));
     endtask
 
   endclass
@@ -967,6 +1041,7 @@
       "test_disagree": tests_a.test_disagree();
       "test_wrong_expect": tests_a.test_wrong_expect();
       "test_back_to_back_seeds": tests_a.test_back_to_back_seeds();
+      "test_dead_cut": tests_a.test_dead_cut();
       default: known = 1'b0;
     endcase
   endtask

@@ -252,12 +252,20 @@
       check(cut_rst_n === 1'b0 && cut_test_mode === 1'b1,
             $sformatf("%s: cut_rst_n %b, cut_test_mode %b in the cycle before the rise", label,
                       cut_rst_n, cut_test_mode));
-      steps.wait_cycles(1);
-      check(cut_rst_n === 1'b1 && cut_test_mode === 1'b1 && cut_se === 1'b0,
-            $sformatf("%s: cut_rst_n %b, cut_test_mode %b, cut_se %b in cycle r + %0d", label,
-                      cut_rst_n, cut_test_mode, cut_se, rise - r));
-      follow_on = 1'b1;
-      steps.read_status(status);
+
+      // STATUS read in the cycle of the rise
+      fork
+        steps.read_status(status);
+        begin
+          steps.wait_cycles(1);
+          check(cut_rst_n === 1'b1 && cut_test_mode === 1'b1 && cut_se === 1'b0,
+                $sformatf("%s: cut_rst_n %b, cut_test_mode %b, cut_se %b in cycle r + %0d", label,
+                          cut_rst_n, cut_test_mode, cut_se, rise - r));
+          follow_on = 1'b1;
+        end
+      join
+      check(last_access == rise, $sformatf("%s: STATUS read in %0d, not in the rise", label,
+                                           last_access));
       check(!status_busy(status) && !status_done(status) && status_phase(status) == PHASE_ATE &&
             status_result(status) == RESULT_FAIL && status_cause(status) == CAUSE_NONE &&
             status_ate_mode(status) && status_ate_bypass(status) == bypass &&
@@ -473,71 +481,90 @@
     endtask
 
     // BYPASS STATE
+    // Two sessions, each after its own reset. The first leaves random bits in the link and
+    // scan-out flops, so the first unload of the second shows whether the reset cleared them.
     task test_ate_bypass();
       longint      r;
       int          shifts;
       int          count;
       int          pulses;
       int          captures;
-      int          held;
-      int          capture_every;
+      int          gapped;
+      int          gap_every;
+      int          gaps;
+      int          total_gaps;
+      int unsigned samples_before;
+      int unsigned ones_before;
+      string       label;
       logic [31:0] status;
 
       u_tester.seed_random(tests_a.next_random());
-      lbist_ref_bypass_reset();
-      ate_reset("bypass", 1'b1, r);
+      for (int session = 0; session < 2; session++) begin
+        label = $sformatf("bypass session %0d", session);
+        lbist_ref_bypass_reset();
+        ate_reset(label, 1'b1, r);
+        samples_before = u_tester.so_samples;
+        ones_before = u_tester.so_ones;
 
-      shifts = 0;
-      captures = 0;
-      held = 0;
-      while (shifts < STAGES + 800) begin
-        count = 40 + int'(tests_a.random_below(360));
-        capture_every = 0;
-        if (tests_a.random_below(3) == 0) begin
-          capture_every = 5 + int'(tests_a.random_below(20));
-          held++;
-        end
-        u_tester.bypass_shift(count, capture_every);
-        shifts += count;
-        if (tests_a.random_below(4) == 0) begin
-          // A pause without a capture
+        shifts = 0;
+        captures = 0;
+        gapped = 0;
+        total_gaps = 0;
+        while (shifts < STAGES + 800) begin
+          count = 40 + int'(tests_a.random_below(360));
+          gap_every = 0;
+          if (tests_a.random_below(3) == 0) begin
+            gap_every = 3 + int'(tests_a.random_below(20));
+            gapped++;
+          end
+          u_tester.bypass_shift(count, gap_every, gaps);
+          shifts += count;
+          total_gaps += gaps;
+          if (tests_a.random_below(4) == 0) begin
+            // A pause without a capture
+            u_tester.idle(1 + int'(tests_a.random_below(3)));
+            continue;
+          end
           u_tester.idle(1 + int'(tests_a.random_below(3)));
-          continue;
-        end
-        u_tester.idle(2 + int'(tests_a.random_below(3)));
-        pulses = 1 + int'(tests_a.random_below(2));
-        u_tester.capture(pulses, 1'b1);
-        captures++;
-        if (tests_a.random_below(3) == 0) begin
-          u_tester.idle(1 + int'(tests_a.random_below(2)));
-          u_tester.capture(3 - pulses, 1'b1);
+          pulses = 1 + int'(tests_a.random_below(2));
+          u_tester.capture(pulses, 1'b1);
           captures++;
+          if (tests_a.random_below(3) == 0) begin
+            u_tester.idle(1 + int'(tests_a.random_below(2)));
+            u_tester.capture(3 - pulses, 1'b1);
+            captures++;
+          end
+          u_tester.idle(1 + int'(tests_a.random_below(3)));
+          check_tester_edges($sformatf("%s, after %0d shifts", label, shifts));
         end
-        u_tester.idle(1 + int'(tests_a.random_below(3)));
-        check_tester_edges($sformatf("after %0d shifts", shifts));
-      end
-      u_tester.idle(6);
-      check_tester_edges("last shifts");
+        u_tester.idle(6);
+        check_tester_edges($sformatf("%s, last shifts", label));
 
-      check(u_tester.so_pending() == 0, $sformatf("%0d scan-out values never compared",
-                                                   u_tester.so_pending()));
-      check(u_tester.so_errors == 0, $sformatf("%0d ate_so mismatches, first: %s",
-                                               u_tester.so_errors, u_tester.so_first_error));
-      check(u_tester.so_samples == shifts, $sformatf("%0d scan-out values for %0d shifts",
-                                                     u_tester.so_samples, shifts));
-      check(u_tester.so_ones > 100, $sformatf("only %0d scan-out values carried a 1",
-                                              u_tester.so_ones));
-      check(shifts > STAGES && captures >= 3 && held > 0,
-            $sformatf("%0d shifts through %0d stages, %0d captures, %0d bursts with ate_capture",
-                      shifts, STAGES, captures, held));
-      check(follow_errors == 0 && follow_cycles > 0,
-            $sformatf("cut_se off ate_se in %0d of %0d cycles", follow_errors, follow_cycles));
-      follow_on = 1'b0;
-      steps.read_status(status);
-      check(!status_busy(status) && status_phase(status) == PHASE_ATE && status_ate_bypass(status)
-            && !status_pin_alarm(status), $sformatf("STATUS %08h after the shifts", status));
-      u_tester.so_stop();
-      $display("cycle %0d: %0d bypass shifts, %0d capture groups", cycle, shifts, captures);
+        check(u_tester.so_pending() == 0, $sformatf("%s: %0d scan-out values never compared",
+                                                     label, u_tester.so_pending()));
+        check(u_tester.so_errors == 0, $sformatf("%s: %0d ate_so mismatches, first: %s", label,
+                                                 u_tester.so_errors, u_tester.so_first_error));
+        check(u_tester.so_samples - samples_before == shifts,
+              $sformatf("%s: %0d scan-out values for %0d shifts", label,
+                        u_tester.so_samples - samples_before, shifts));
+        check(u_tester.so_ones - ones_before > 100,
+              $sformatf("%s: only %0d scan-out values carried a 1", label,
+                        u_tester.so_ones - ones_before));
+        check(shifts > STAGES && captures >= 3 && gapped > 0 && total_gaps > 0,
+              $sformatf("%s: %0d shifts through %0d stages, %0d captures, %0d bursts with %0d gaps",
+                        label, shifts, STAGES, captures, gapped, total_gaps));
+        check(follow_errors == 0 && follow_cycles > 0,
+              $sformatf("%s: cut_se off ate_se in %0d of %0d cycles", label, follow_errors,
+                        follow_cycles));
+        follow_on = 1'b0;
+        steps.read_status(status);
+        check(!status_busy(status) && status_phase(status) == PHASE_ATE &&
+              status_ate_bypass(status) && !status_pin_alarm(status),
+              $sformatf("%s: STATUS %08h after the shifts", label, status));
+        u_tester.so_stop();
+        $display("cycle %0d: %s, %0d bypass shifts, %0d gaps, %0d capture groups", cycle, label,
+                 shifts, total_gaps, captures);
+      end
     endtask
 
     // REGISTER SNAPSHOTS
@@ -1002,6 +1029,7 @@
       longint      d;
       bit          err;
       int unsigned runs_before;
+      int          open_chain;
 
       // Reset values, after the exit sequence
       apb_idle_on = 1'b1;
@@ -1058,10 +1086,28 @@
       check(value == 0, $sformatf("SEED %08h after a write of 0", value));
       refused_start("START with SEED 0", CTRL_START);
       steps.write_reg(REG_SEED, tests_a.random_seed());
-      steps.write_reg(REG_CONFIG, config_word(1, 0, 1));
+      steps.write_reg(REG_CONFIG, config_word(1, SE_SETTLE_MIN - 1, 1));
       steps.read_reg(REG_CONFIG, value);
-      check(value == config_word(1, 0, 1), $sformatf("CONFIG %08h after SE_SETTLE 0", value));
-      refused_start("START with SE_SETTLE 0", CTRL_START);
+      check(value == config_word(1, SE_SETTLE_MIN - 1, 1),
+            $sformatf("CONFIG %08h after SE_SETTLE %0d", value, SE_SETTLE_MIN - 1));
+      refused_start("START with SE_SETTLE below SE_SETTLE_MIN", CTRL_START);
+
+      // START with every chain masked, the mask stored by its writes. One open chain is enough.
+      steps.write_reg(REG_CONFIG, config_word(1, SE_SETTLE_MIN, 1));
+      steps.set_chain_mask('1);
+      for (int k = 0; k < MASK_WORDS; k++) begin
+        steps.read_reg(REG_CHAIN_MASK + 12'(4 * k), value);
+        check(value == 32'hFFFF_FFFF, $sformatf("CHAIN_MASK[%0d] %08h after a write of ones", k,
+                                                value));
+      end
+      refused_start("START with every chain masked", CTRL_START);
+      do open_chain = int'(tests_a.random_below(CHAINS));
+      while (u_cut.unknown_chains()[open_chain]);
+      steps.set_chain_mask(~(CHAINS'(1) << open_chain));
+      tests_a.passing_run($sformatf("only chain %0d open", open_chain),
+                          tests_a.make_profile(2, 1, SE_SETTLE_MIN, 1));
+      steps.set_chain_mask(TB_KEYON_MASK);
+      steps.write_reg(REG_IRQ_STATUS, 32'h1);
 
       // During a run: reads return the values, writes of the configuration, START and a wrong
       // ABORT are refused, and the run ends as the model says
@@ -1133,6 +1179,49 @@
       check(irq === 1'b1, "irq low two cycles after the IRQ_ENABLE write");
       steps.write_reg(REG_IRQ_STATUS, 32'h1);
 
+      // The outcome is fixed in cycle d - 1, where STATUS.BUSY still reads 1, so an ABORT or a
+      // START whose access phase is there is refused. A START in cycle d is taken.
+      profile = tests_a.make_profile(1, 1, 2, 2);
+      signature = tests_a.model_signature(profile);
+      steps.start_run(profile, signature, x);
+      d = x + 2 + tests_a.model_run_cycles(profile);
+      tests_a.abort_at(d - 1, err);
+      check(err, "ABORT in cycle d - 1 accepted");
+      steps.wait_done(100);
+      check(longint'(cycle) == d, $sformatf("lbist_done in cycle %0d after an ABORT in d - 1, %0d",
+                                            cycle, d));
+      tests_a.check_outcome("ABORT refused in cycle d - 1", CAUSE_PASS, signature);
+      tests_a.check_complete_run("ABORT refused in cycle d - 1", profile, x + 2);
+
+      steps.start_run(profile, signature, x);
+      d = x + 2 + tests_a.model_run_cycles(profile);
+      steps.wait_until(d - 2);
+      runs_before = u_mon.runs;
+      steps.apb_write(REG_CTRL, CTRL_START, err);
+      check(err && last_access == d - 1,
+            $sformatf("START in cycle %0d, d - 1 = %0d, refused %0d", last_access, d - 1, err));
+      check(lbist_done === 1'b1, $sformatf("lbist_done %b in cycle d", lbist_done));
+      check_no_run("START in cycle d - 1", runs_before);
+      tests_a.check_outcome("START refused in cycle d - 1", CAUSE_PASS, signature);
+      tests_a.check_complete_run("START refused in cycle d - 1", profile, x + 2);
+
+      profile = tests_a.make_profile(2, 2, 1, 1);
+      signature = tests_a.model_signature(profile);
+      steps.start_run(profile, signature, x);
+      d = x + 2 + tests_a.model_run_cycles(profile);
+      steps.wait_until(d - 1);
+      steps.apb_write(REG_CTRL, CTRL_START, err);
+      check(!err && last_access == d,
+            $sformatf("START in cycle %0d, d = %0d, refused %0d", last_access, d, err));
+      x = last_access;
+      steps.wait_cycles(1);
+      check(lbist_done === 1'b0, $sformatf("lbist_done %b in cycle a of a START in d", lbist_done));
+      steps.wait_done(tests_a.model_run_cycles(profile) + 100);
+      check(longint'(cycle) == x + 2 + tests_a.model_run_cycles(profile),
+            $sformatf("run started in cycle d ended in %0d", cycle));
+      tests_a.check_outcome("run started in cycle d", CAUSE_PASS, signature);
+      tests_a.check_complete_run("run started in cycle d", profile, x + 2);
+
       // ABORT in the exit sequence of a reset, then START there (STATUS.BUSY high)
       mission_reset(r);
       runs_before = u_mon.runs;
@@ -1147,6 +1236,10 @@
       check(err, "CONFIG write accepted in the exit sequence of a reset");
       check(longint'(cycle) < r + KEYON_SE_SETTLE + CUT_RST_CYCLES,
             "the refused accesses ran past the exit sequence");
+      tests_a.status_at(r + KEYON_SE_SETTLE + CUT_RST_CYCLES + 2, status);
+      check(!status_busy(status) && !status_done(status) && status_cause(status) == CAUSE_NONE &&
+            status_phase(status) == PHASE_IDLE,
+            $sformatf("STATUS %08h in the cycle in which cut_rst_n rises after a reset", status));
       steps.wait_until(r + KEYON_SE_SETTLE + CUT_RST_CYCLES + 4);
       check(u_mon.runs == runs_before &&
             u_mon.exit_end == r + KEYON_SE_SETTLE + CUT_RST_CYCLES + 2,

@@ -14,12 +14,14 @@ module hlsc_lbist_tb_top;
   localparam int PRPG_W = 32;
   localparam int MISR_W = 32;
   localparam int CUT_RST_CYCLES = 16;
+  localparam int SE_SETTLE_MIN = 1;
   localparam logic [31:0] KEYON_SEED = 32'h2545_F491;
   localparam int KEYON_PATTERNS = 4096;
   localparam int KEYON_SHIFT_DIV = 2;
   localparam int KEYON_SE_SETTLE = 2;
   localparam int KEYON_CAPTURE_PULSES = 2;
   localparam int MASK_WORDS = (CHAINS + 31) / 32;
+  localparam logic [31:0] MISR_ONES = 32'((64'd1 << MISR_W) - 1);
 
   // PORTS OF THE BLOCK
   logic                           clk = 1'b0;
@@ -150,7 +152,8 @@ module hlsc_lbist_tb_top;
 
   hlsc_lbist_tb_cut_mon #(
       .CHAIN_LEN     (CHAIN_LEN),
-      .CUT_RST_CYCLES(CUT_RST_CYCLES)
+      .CUT_RST_CYCLES(CUT_RST_CYCLES),
+      .SE_SETTLE_MIN (SE_SETTLE_MIN)
   ) u_mon (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -171,7 +174,8 @@ module hlsc_lbist_tb_top;
 
   // TESTER
   hlsc_lbist_tb_tester #(
-      .CHANNELS(CHANNELS)
+      .CHANNELS     (CHANNELS),
+      .SE_SETTLE_MIN(SE_SETTLE_MIN)
   ) u_tester (
       .clk        (clk),
       .rst_n      (rst_n),
