@@ -731,9 +731,10 @@ stops retiring, writes out its post-commit stores, waits for every response, and
   because they belong to stores the trailing core has already retired.
 
 The subsystem never waits for the interconnect during a halt, except for the trailing
-core's forwarded transfers in split mode. A split-mode resync waits for forwarded reads in
-its drain, so only forwarded writes can be open in its halt (see Resync). If a core has not
-raised ``C_halted`` by cycle h + 63, a halt-timeout fault is raised in cycle h + 64.
+core's forwarded transfers in split mode. A split-mode resync waits for the trailing core's
+reads and writes in its drain, so none of them is open when its halt starts (see Resync).
+If a core has not raised ``C_halted`` by cycle h + 63, a halt-timeout fault is raised in
+cycle h + 64.
 
 State load starts no later than 3 cycles after the first cycle in which both ``halted``
 inputs are high. It takes exactly 21 consecutive cycles with identical values to both
@@ -1318,18 +1319,51 @@ is set and no rollback or replay is running:
 3. The subsystem waits until every retired lead store has been written and the store buffer
    is empty. In lockstep it also waits until the trailing core has retired up to
    ``lead_last`` and every record is verified. In split mode it also waits until no
-   trailing read is presented and every forwarded trailing read has had its last beat
-   taken by the trailing core, however long the interconnect takes to answer.
+   trailing read or write is open (see below), however long the interconnect takes to
+   answer.
 4. Both cores are halted, and the shadow, which now equals the lead's state, is loaded into
    both.
 5. ``halt_req`` falls. The mode and latency that CTRL and LATENCY hold in the first load
    cycle take effect from this cycle, and IRQ_STATUS.RESYNC is set.
 
-The drain takes about L cycles plus the time to answer the open reads and released stores.
-There is no fixed bound, but the halt is still timed. Because no forwarded trailing read is
-open when ``halt_req`` rises, a split-mode resync halt never waits for a device read.
-Forwarded trailing writes are not waited for in the drain, so a trailing store whose write
-is still unanswered at the rise counts against the halt timeout.
+In split mode a trailing transfer is open, as seen on the ``s_trail_*`` ports, in these
+cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - transfer
+     - open from
+     - open up to and including
+   * - read sent on the master
+     - the first cycle with ``s_trail_arvalid`` high for it
+     - the cycle in which its last R beat is taken (RVALID, RREADY and RLAST high)
+   * - read answered locally
+     - the first cycle with ``s_trail_arvalid`` high for it
+     - its AR handshake
+   * - write, sent or answered locally
+     - the first cycle with ``s_trail_awvalid`` or ``s_trail_wvalid`` high for it
+     - the cycle in which its response is taken (BVALID and BREADY high)
+
+A write is therefore open while its AW or W waits to be accepted, while its other channel
+is still to come, while it waits to be sent on the master or for the interconnect's
+response, and while that response waits for BREADY. A write of an illegal form is open in
+the same way and closes within a few cycles. The drain ends only in a cycle in which no
+trailing transfer is open, so ``halt_req`` rises in the cycle after one with none open.
+
+Let c be the first cycle in which ``s_lead_arready`` is held low. The trailing fence closes
+from c + 1, so the trailing core retires its last store by cycle c, and ``halt_req`` rises
+no earlier than c + 2. By the core contract the write of that store is presented in cycle
+c + 1, or, behind an older write, in the cycle after the older write completes, while the
+older write is still open. No retired trailing store is therefore left unwritten when the
+halt starts.
+
+The drain takes about L cycles plus the time to answer the open reads and released stores,
+and in split mode the trailing core's reads and writes. There is no fixed bound, but the
+halt is still timed. Because no trailing transfer is open when ``halt_req`` rises, a
+split-mode resync halt never waits for the interconnect, and a trailing core that keeps the
+core contract halts well within the halt timeout, whatever the device latency.
 
 A transient fault found during the drain starts a rollback instead, and the resync runs
 after that rollback and its replay. This includes a fault that reaches the fault manager
