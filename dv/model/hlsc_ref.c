@@ -479,6 +479,8 @@ static struct {
   int l_arvalid, l_arready, l_awvalid, l_awready, l_wvalid, l_wready, l_rvalid, l_bvalid;
   int l_ar_waiting;          /* lead ARVALID high without a handshake in the cycle before */
   int t_rvalid;
+  int t_write_shown;         /* trailing AWVALID or WVALID high */
+  int t_write_shown_prev;
   int64_t r_run_from[2];     /* first cycle of the R beat each core sees now, -1 when none */
   int r_waiting[2];          /* RVALID high without a handshake in the cycle before */
   int64_t lead_r_last_at;    /* cycle of the last lead R beat taken */
@@ -2040,6 +2042,17 @@ static void build_retained(void) {
   }
 }
 
+/* Trailing writes open at the port at the end of the last cycle, from the first cycle AW
+   or W is presented to the cycle its response is taken */
+static int split_writes_open(void) {
+  int open = m.sp.port_aw_n + m.sp.wr_n + m.sp.m_b_n + m.sp.local_b;
+  if (m.sp.port_w_n > 0) open++;
+  for (int n = 0; n < m.sp.m_wr_n; n++)
+    if (m.sp.m_wr[n].trail && !m.sp.m_wr[n].answered) open++;
+  if (open == 0 && m.t_write_shown_prev) open = 1;
+  return open;
+}
+
 static void start_halt(void) {
   int kind = HALT_NONE;
   memset(&m.halt, 0, sizeof m.halt);
@@ -2103,6 +2116,9 @@ static void start_halt(void) {
       if (forwarded != 0)
         error(REF_CAT_OUTCOME, "split-mode resync halted with %d forwarded trailing reads open",
               forwarded);
+      if (split_writes_open() != 0)
+        error(REF_CAT_OUTCOME, "split-mode resync halted with %d trailing writes open",
+              split_writes_open());
     }
     if (sb_occupancy() != 0)
       error(REF_CAT_STREAM, "resync halted with %d stores in the buffer", sb_occupancy());
@@ -2663,6 +2679,7 @@ void hlsc_ref_s_levels(int core, int arvalid, int arready, int awvalid, int awre
                        int wready, int rvalid, int bvalid) {
   if (core != 0) {
     m.t_rvalid = rvalid;
+    m.t_write_shown = awvalid || wvalid;
     return;
   }
   m.l_arvalid = arvalid;
@@ -3453,6 +3470,7 @@ void hlsc_ref_end(int64_t cycle) {
   m.lead_irq_hist[slot] = m.core_irq[0];
   m.prev_halt_req = m.halt_req[0];
   m.prev_safe = m.safe_state;
+  m.t_write_shown_prev = m.t_write_shown;
   reg_push_history();
   if (apb_now.valid && !apb_now.write)
     apb_access(0, apb_now.addr, apb_now.wdata, apb_now.strb, apb_now.rdata, apb_now.slverr);
