@@ -293,6 +293,11 @@ package hlsc_tb_core_pkg;
       return count;
     endfunction
 
+    // Writes started on the port and not yet answered
+    function int unsigned unanswered_writes();
+      return b_wait.size() + int'(write_open);
+    endfunction
+
     // Reads accepted and not yet answered whose records are at or before seq
     function int unsigned unanswered_reads_upto(logic [SEQ_W-1:0] seq);
       int unsigned count;

@@ -87,6 +87,108 @@
     finish(500);
   endtask
 
+  // SPLIT-MODE RESYNC WITH A SLOW TRAILING WRITE
+  // As with the slow read, but the trailing core's writes are answered 200
+  // cycles after they reach the interconnect, and the resync is asked while
+  // the trailing core waits for the response of a write. The drain must wait
+  // for every trailing write response, and the halt must follow without a
+  // halt timeout.
+  localparam int unsigned SLOW_WRITE_CYCLES = 200;
+
+  task automatic test_split_resync_slow_write();
+    longint unsigned start_cycle;
+    longint unsigned ctrl_cycle;
+    longint unsigned answer_cycle;
+    longint unsigned rise_cycle;
+    longint          writes_sent;
+    longint          writes_answered;
+    longint          writes_waiting;
+    longint          resyncs;
+    logic [31:0]     ctrl;
+    gen = new(seed);
+    gen.length   = 6000;
+    gen.mie_mask = '0;
+    gen.weight[GEN_WFI]        = 0;
+    gen.weight[GEN_LOAD_DEV]   = 0;
+    gen.weight[GEN_STORE_DEV]  = 0;
+    gen.weight[GEN_COUNTER]    = 0;
+    gen.weight[GEN_ECALL]      = 0;
+    gen.weight[GEN_MISALIGNED] = 0;
+    gen.weight[GEN_ILLEGAL]    = 0;
+    gen.weight[GEN_STORE_RAM]  = 30;
+    gen.random_program();
+    load_program(gen.prog);
+    hlsc_ref_expect_no_faults(1);
+    start();
+    wait_records(800, 20000);
+    resync(64, MODE_SPLIT);
+
+    // Lead at its idle loop, trailing core behind it
+    start_cycle = tb_cycle;
+    trail_core.knobs.set_widths(6, 3, 1);
+    trail_core.knobs.stall_pct = 4;
+    while (lead_core.state().pc != idle_pc && tb_cycle < start_cycle + 100000) cycles(16);
+    expect_that(lead_core.state().pc == idle_pc, "the lead did not reach its idle loop");
+    expect_that(trail_core.state().pc != idle_pc,
+                "the trailing core reached its idle loop with the lead");
+
+    // A trailing write accepted at the slow latency, with no older write open
+    mem.write_latency_min = SLOW_WRITE_CYCLES;
+    mem.write_latency_max = SLOW_WRITE_CYCLES;
+    start_cycle = tb_cycle;
+    while (trail_core.unanswered_writes() != 0 && tb_cycle < start_cycle + 2000) cycles(1);
+    while (trail_core.unanswered_writes() == 0 && tb_cycle < start_cycle + 20000) cycles(1);
+    expect_that(trail_core.unanswered_writes() != 0, "the trailing core wrote nothing");
+    resyncs = model_count(N_RESYNCS);
+    reg_write(REG_LATENCY, 64);
+    reg_write(REG_CTRL, 32'h10 | MODE_ROLLBACK);
+    ctrl_cycle = longint'(model_count(N_LAST_CTRL_AT));
+
+    // Last trailing write response, then the halt
+    answer_cycle = 0;
+    while (hlsc_tb_top.lead_bus.halt_req !== 1'b1 && !safe_state &&
+           tb_cycle < ctrl_cycle + 5000) begin
+      if (trail_core.unanswered_writes() != 0) answer_cycle = tb_cycle + 1;
+      cycles(1);
+    end
+    rise_cycle      = tb_cycle;
+    writes_sent     = model_count(N_SPLIT_WRITES);
+    writes_answered = model_count(N_SPLIT_WRITE_ANSWERS);
+    writes_waiting  = model_count(N_SPLIT_WRITES_WAITING);
+    do begin
+      cycles(16);
+      reg_read(REG_CTRL, ctrl);
+    end while (ctrl[4] && !safe_state && tb_cycle < ctrl_cycle + 20000);
+    notes.push_back($sformatf("CTRL written in cycle %0d, last trailing write response %0d, halt request %0d",
+                              ctrl_cycle, answer_cycle, rise_cycle));
+    expect_that(answer_cycle >= ctrl_cycle + SLOW_WRITE_CYCLES - 16,
+                $sformatf("the trailing write was answered %0d cycles after the CTRL write",
+                          answer_cycle - ctrl_cycle));
+    expect_that(rise_cycle >= answer_cycle,
+                $sformatf("halt request in cycle %0d, before the trailing write response in %0d",
+                          rise_cycle, answer_cycle));
+    expect_that(writes_answered == writes_sent && writes_waiting == 0,
+                $sformatf("the model saw %0d of %0d trailing writes answered and %0d waiting at the halt",
+                          writes_answered, writes_sent, writes_waiting));
+    expect_that(!ctrl[4] && !safe_state && model_count(N_FAULTS) == 0 &&
+                model_count(N_RESYNCS) == resyncs + 1,
+                $sformatf("resync pending %0b, safe state %0b, %0d faults, %0d resyncs", ctrl[4],
+                          safe_state, model_count(N_FAULTS), model_count(N_RESYNCS) - resyncs));
+    expect_that(model_count(N_MODE) == MODE_ROLLBACK && model_count(N_LATENCY) == 64,
+                $sformatf("mode %0d and latency %0d in force", model_count(N_MODE),
+                          model_count(N_LATENCY)));
+
+    // Lockstep again from the lead's state
+    default_interconnect();
+    default_cores();
+    cycles(2000);
+    drain(64);
+    read_status();
+    check_memory();
+    expect_no_fault();
+    finish(500);
+  endtask
+
   // WORST-CASE ROLLBACK AT THE RREADY BOUND
   // Both cores take the longest halt lag of the contract, keep 8 reads open
   // over each run of loads, and hold RREADY low from just before the fault, so
@@ -158,6 +260,7 @@
     known = 1'b1;
     case (name)
       "test_split_resync_slow_read": fork test_split_resync_slow_read(); join
+      "test_split_resync_slow_write": fork test_split_resync_slow_write(); join
       "test_rollback_rready_bound":  fork test_rollback_rready_bound(); join
       default:                       known = 1'b0;
     endcase
