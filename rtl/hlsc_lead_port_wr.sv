@@ -30,10 +30,12 @@ module hlsc_lead_port_wr
   logic b_push;
 
   // The store buffer keeps no AW attributes, because released stores carry fixed ones. The
-  // legality flag already covers length and size, and only forwarding counts complete writes.
+  // legality flag already covers length and size, and only the trailing side counts complete
+  // writes and waiting data beats.
   // verilator lint_off UNUSEDSIGNAL
   hlsc_aw_t head_aw;
   logic [1:0] done_count;
+  logic [1:0] w_count;
   // verilator lint_on UNUSEDSIGNAL
 
   hlsc_wr_capture u_capture (
@@ -47,6 +49,7 @@ module hlsc_lead_port_wr
       .head_data (head_data),
       .head_strb (head_strb),
       .aw_count  (aw_count),
+      .w_count   (w_count),
       .done_count(done_count),
       .resp_push (b_push),
       .resp_room (b_room),

@@ -84,8 +84,11 @@ module hlsc_load_repl
   assign axi.rlast = q_r_valid ? q_r_last : pass_r && split.rlast;
   assign split.rready = rst_n && split_mode && !q_r_valid && axi.rready;
 
-  // A resync drain in split mode ends only once this is low
+  // A resync drain in split mode ends only once both are low
+  logic write_open;
+
   assign rcv.fwd_open = split_mode && (axi.arvalid || (pass_cnt_q != '0));
+  assign rcv.fwd_write_open = split_mode && write_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) pass_cnt_q <= '0;
@@ -151,7 +154,8 @@ module hlsc_load_repl
       .split_mode(split_mode),
       .discard   (rcv.discard),
       .axi       (axi),
-      .split     (split)
+      .split     (split),
+      .open      (write_open)
   );
 
 endmodule

@@ -2,12 +2,13 @@
 module hlsc_load_repl_wr
   import hlsc_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           split_mode,
-    input logic           discard,
-          hlsc_axi_if.slv axi,
-          hlsc_axi_if.mst split
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           split_mode,
+    input  logic           discard,
+           hlsc_axi_if.slv axi,
+           hlsc_axi_if.mst split,
+    output logic           open         // a write presented, held or owed its response
 );
 
   localparam int unsigned FWD_MAX = 8;  // forwarded writes still owed a response
@@ -26,10 +27,8 @@ module hlsc_load_repl_wr
   logic b_room;
   logic b_fifo_valid;
   logic [AXI_ID_W-1:0] b_id;
-  // Only the lead's write side orders reads against waiting writes.
-  // verilator lint_off UNUSEDSIGNAL
   logic [1:0] aw_count;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [1:0] w_count;
 
   hlsc_wr_capture u_capture (
       .clk       (clk),
@@ -42,6 +41,7 @@ module hlsc_load_repl_wr
       .head_data (head_data),
       .head_strb (head_strb),
       .aw_count  (aw_count),
+      .w_count   (w_count),
       .done_count(done_count),
       .resp_push (local_end),
       .resp_room (b_room),
@@ -141,5 +141,11 @@ module hlsc_load_repl_wr
     if (!rst_n) fwd_cnt_q <= '0;
     else fwd_cnt_q <= fwd_cnt_q + (FWD_W + 1)'(fwd_end) - (FWD_W + 1)'(fwd_b);
   end
+
+  // OPEN WRITES
+  // A write leaves the capture queues in the cycle it enters the forwarded count or the
+  // local answers, so the terms overlap and leave no gap up to its B handshake.
+  assign open = axi.awvalid || axi.wvalid || (aw_count != '0) || (w_count != '0) ||
+      b_fifo_valid || (fwd_cnt_q != '0);
 
 endmodule

@@ -20,12 +20,13 @@ interface hlsc_rcv_if;
   logic             rp_miss_evt;   // the lead left the logged interrupt path
   logic             rp_left_evt;   // logged events remain for the lead
   logic             fwd_open;      // split mode: a trailing read presented or forwarded and open
+  logic             fwd_write_open;  // split mode: a trailing write presented, held or unanswered
 
   modport rcv(
       output busy, output halt_next, output discard, output drain, output flush, output seq_load, output seq_value,
       output replay, output replay_end, output safe, output safe_entered,
       input rp_miss_read, input rp_left_read, input rp_miss_evt, input rp_left_evt,
-      input fwd_open
+      input fwd_open, input fwd_write_open
   );
 
   modport unit(
@@ -36,7 +37,7 @@ interface hlsc_rcv_if;
   modport repl(
       input busy, input halt_next, input discard, input drain, input flush, input seq_load, input seq_value,
       input replay, input replay_end, input safe, input safe_entered,
-      output rp_miss_read, output rp_left_read, output fwd_open
+      output rp_miss_read, output rp_left_read, output fwd_open, output fwd_write_open
   );
 
   modport irq(

@@ -91,7 +91,8 @@ module hlsc_recovery
   assign drained = fence.sb_written && fence.sb_empty && lead_rec.valid == '0 &&
                    lead_rec.peek_last_seq == lead_rec.last_seq &&
                    (lockstep ? trail_rec.last_seq == lead_rec.last_seq &&
-                               shadow.last_seq == lead_rec.last_seq : !rcv.fwd_open);
+                               shadow.last_seq == lead_rec.last_seq :
+                               !rcv.fwd_open && !rcv.fwd_write_open);
 
   assign loads_now =
       2'(lead_rec.valid[0] && (lead_rec.rec[0].kind == KIND_LOAD || lead_rec.rec[0].laf)) +

@@ -12,6 +12,7 @@ module hlsc_wr_capture
     output logic           [AXI_DATA_W-1:0] head_data,
     output logic           [AXI_STRB_W-1:0] head_strb,
     output logic           [           1:0] aw_count,    // write addresses waiting
+    output logic           [           1:0] w_count,     // write data beats waiting
     output logic           [           1:0] done_count,  // complete writes waiting
     input  logic                            resp_push,   // the head write leaves, answered later
     output logic                            resp_room,
@@ -111,6 +112,7 @@ module hlsc_wr_capture
   assign head_data = cap_beat.data;
   assign head_strb = cap_beat.strb;
   assign aw_count = aw_cnt_q;
+  assign w_count = w_cnt_q;
 
   // The second write is complete when the head is at its last beat and the other W entry
   // holds the single beat of the next write.

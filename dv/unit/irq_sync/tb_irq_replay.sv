@@ -200,6 +200,7 @@ module tb_irq_replay;
   assign rcv_bus.rp_miss_read   = miss_read_q;
   assign rcv_bus.rp_left_read   = retained_left;
   assign rcv_bus.fwd_open       = 1'b0;
+  assign rcv_bus.fwd_write_open = 1'b0;
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       shadow_bus.data[s] = (shadow_bus.idx[s] == SL_SEQ) ? XLEN'(verified + 1'b1) : '0;

@@ -96,6 +96,7 @@ module tb_recovery;
     rcv.rp_miss_evt      = 1'b0;
     rcv.rp_left_evt      = 1'b0;
     rcv.fwd_open         = 1'b0;
+    rcv.fwd_write_open   = 1'b0;
     fm.ff_clear          = 1'b0;
     fm.leak_restart      = '0;
     ctl.port_reads       = '0;
