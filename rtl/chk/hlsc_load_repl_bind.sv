@@ -78,6 +78,7 @@ bind hlsc_load_repl hlsc_load_repl_chk #(
     .wr_legal       (u_wr.cap_legal),
     .wr_fwd_start   (u_wr.fwd && !u_wr.fwd_busy_q),
     .wr_fwd_end     (u_wr.fwd_end),
+    .wr_open        (u_wr.open),
     .live_q         (u_log.live_q),
     .sent_q         (u_log.sent_q),
     .filled_q       (u_log.filled_q),

@@ -84,6 +84,7 @@ module hlsc_load_repl_chk
     input logic                              wr_legal,
     input logic                              wr_fwd_start,
     input logic                              wr_fwd_end,
+    input logic                              wr_open,
     input logic       [      SE_ENTRIES-1:0] live_q,
     input logic       [      SE_ENTRIES-1:0] sent_q,
     input logic       [      SE_ENTRIES-1:0] filled_q,
@@ -235,6 +236,21 @@ module hlsc_load_repl_chk
 
   a_wr_left :
   assert property (@(posedge clk) disable iff (!rst_n) wr_capture |-> wr_done_n != wr_left_n);
+
+  // A trailing write is open from the first cycle its AW or W is presented up to and
+  // including the cycle its response is taken, counted here from the trailing handshakes
+  logic [7:0] wr_b_n;  // write responses taken
+  logic wr_ref_open;
+
+  assign wr_ref_open = awvalid || wvalid || (wr_aw_n != wr_b_n) || (wr_beats != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wr_b_n <= '0;
+    else if (bvalid && bready) wr_b_n <= wr_b_n + 1'b1;
+  end
+
+  a_split_w_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !lockstep |-> wr_open == wr_ref_open);
 
   a_split_r_route :
   assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && s_rready |-> rvalid && rready);

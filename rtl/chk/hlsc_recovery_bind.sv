@@ -17,6 +17,7 @@ bind hlsc_recovery hlsc_recovery_chk u_recovery_chk (
     .rp_left_read   (rcv.rp_left_read),
     .rp_left_evt    (rcv.rp_left_evt),
     .fwd_open       (rcv.fwd_open),
+    .fwd_write_open (rcv.fwd_write_open),
     .shim_full      (fence.shim_full),
     .sb_full        (fence.sb_full),
     .evt_hold       (fence.evt_hold),

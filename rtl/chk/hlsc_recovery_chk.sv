@@ -19,6 +19,7 @@ module hlsc_recovery_chk
     input logic                                  rp_left_read,
     input logic                                  rp_left_evt,
     input logic                                  fwd_open,
+    input logic                                  fwd_write_open,
     input logic                                  shim_full,
     input logic                                  sb_full,
     input logic                                  evt_hold,
@@ -290,5 +291,15 @@ module hlsc_recovery_chk
   a_resync_halt_no_forwarded_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       rs_active && $rose(lead_halt_req) |-> $past(!fwd_open));
+
+  // Split mode: no trailing write is presented, held or unanswered as a resync halt starts
+  a_resync_halt_no_forwarded_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_active && $rose(lead_halt_req) |-> $past(!fwd_write_open));
+
+  c_resync_waits_for_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rs_active && drain && !fwd_open && fwd_write_open ##1 !fwd_write_open ##1
+      $rose(lead_halt_req));
 
 endmodule
