@@ -27,6 +27,7 @@ module hlsc_recovery_proof
     input logic      [      7:0] port_reads,
     input logic                  resync_req,
     input logic                  fwd_open,
+    input logic                  fwd_write_open,
     input logic                  lead_halted,
     input logic                  trail_halted
 );
@@ -80,6 +81,7 @@ module hlsc_recovery_proof
   assign fm.bucket               = '0;
   assign ctl.resync_req          = resync_req;
   assign rcv.fwd_open            = fwd_open;
+  assign rcv.fwd_write_open      = fwd_write_open;
   assign ctl.port_reads          = port_reads;
   assign fence.shim_full         = shim_full;
   assign fence.sb_full           = sb_full;
@@ -241,7 +243,7 @@ module hlsc_recovery_proof
     end
   end
 
-  // A split-mode resync halt starts with no trailing read presented or forwarded and open
+  // A split-mode resync halt starts with no trailing read or write open
   logic rise_q;
 
   always_ff @(posedge clk) rise_q <= lead_halt_req;
@@ -253,12 +255,19 @@ module hlsc_recovery_proof
   end
 
   logic fwd_open_q;
+  logic fwd_write_open_q;
+  logic fwd_write_open_q2;
 
-  always_ff @(posedge clk) fwd_open_q <= fwd_open;
+  always_ff @(posedge clk) begin
+    fwd_open_q        <= fwd_open;
+    fwd_write_open_q  <= fwd_write_open;
+    fwd_write_open_q2 <= fwd_write_open_q;
+  end
 
   always_ff @(posedge clk) begin
     if (started_q && rst_n && mode == MODE_SPLIT && ctl.rs_active && lead_halt_req && !rise_q) begin
       p_split_halt_no_read : assert (!fwd_open_q);
+      p_split_halt_no_write : assert (!fwd_write_open_q);
     end
   end
 
@@ -266,6 +275,9 @@ module hlsc_recovery_proof
   always_ff @(posedge clk) begin
     if (started_q && rst_n && !owed_q && owes) begin
       c_resync_halt_taken : cover (ctl.rs_active && lead_halt_req && !rise_q);
+    end
+    if (started_q && rst_n && mode == MODE_SPLIT && ctl.rs_active && lead_halt_req && !rise_q) begin
+      c_split_halt_after_write : cover (fwd_write_open_q2 && !fwd_open_q);
     end
     if (started_q && rst_n && watching_q) begin
       c_resumed_late : cover (since_q == age_t'(TOTAL_BOUND - 1) && !lead_halt_req);
