@@ -132,6 +132,7 @@ package hlsc_tb_core_pkg;
     int unsigned     w_lag_pct = 0;                 // chance that W trails its AW
     int unsigned     aw_lag_pct = 0;                // chance that AW trails its W
     bit              hold_w = 1'b0;                 // present no new W beat until cleared
+    bit              hold_write = 1'b0;             // start no new write until cleared
     bit              random_ids = 1'b1;
     bit              random_counters = 1'b1;        // counters start at a seed-dependent value
     logic [XLEN-1:0] reset_pc = '0;
@@ -296,6 +297,11 @@ package hlsc_tb_core_pkg;
     // Writes started on the port and not yet answered
     function int unsigned unanswered_writes();
       return b_wait.size() + int'(write_open);
+    endfunction
+
+    // Retired stores whose writes have not started
+    function int unsigned unwritten_stores();
+      return store_queue.size() - int'(write_open);
     endfunction
 
     // Reads accepted and not yet answered whose records are at or before seq
@@ -839,8 +845,9 @@ package hlsc_tb_core_pkg;
 
     local function void drive_write();
       hlsc_tb_access_t head;
-      // A write goes out from the cycle after its store retires
-      if (store_queue.size() == 0 || (!write_open && store_cycles[0] >= cycle)) begin
+      // A write goes out from the cycle after its store retires, unless the knob holds it
+      if (store_queue.size() == 0 ||
+          (!write_open && (store_cycles[0] >= cycle || knobs.hold_write))) begin
         out.awvalid = 1'b0;
         out.wvalid  = 1'b0;
         return;

@@ -443,20 +443,23 @@
 
   // SPLIT MODE INTO THE SAFE STATE
   // In split mode only a halt timeout sets the safe state. The trailing core
-  // never raises halted for a resync while its reads and writes wait on a slow
+  // never raises halted for a resync while its writes wait on a slow
   // interconnect, so forwarded transfers are open when the safe state rises.
   // Those complete and their answers reach the trailing core, and what it
   // presents later is answered locally. The trailing core runs slower in split
-  // mode, and the resync is asked once the lead idles, just after the trailing
-  // core retires a store with no read out. Writes are answered slowly and reads
-  // quickly, because the drain waits for the trailing core's open read. With
-  // +BUSY_LEAD the resync is asked while both cores still run, with slow reads.
-  // With +HOLD_W the trailing core holds its next W beat until the safe state
-  // has risen, so that write completes after it.
+  // mode, and the resync is asked once the lead idles. The drain waits until
+  // no trailing read or write is open, so the trailing core breaks the core
+  // contract twice: it keeps back the write of its last retired store until
+  // the halt has started, and the interconnect then takes no write until the
+  // safe state. A write sent in a resync halt is forwarded. With +BUSY_LEAD the
+  // resync is asked while both cores still run, with slow reads. With +HOLD_W
+  // two writes are kept back, and the W beat of the second is held until the
+  // safe state has risen, so that write completes after it.
   task automatic test_split_safe_state_inflight();
     longint unsigned start_cycle;
     longint          reads_open;
     longint          writes_open;
+    int unsigned     kept_back;
     gen = new(seed);
     gen.length   = 6000;
     gen.mie_mask = '0;
@@ -495,27 +498,36 @@
     end
     cycles(100);
     start_cycle = tb_cycle;
-    if (!$test$plusargs("BUSY_LEAD"))
-      while (!((hlsc_tb_top.trail_bus.cmt_valid & hlsc_tb_top.trail_bus.cmt_st_we) != '0 &&
-               !trail_core.load_in_flight()) && tb_cycle < start_cycle + 5000)
+    kept_back = $test$plusargs("HOLD_W") ? 2 : 1;
+    if (!$test$plusargs("BUSY_LEAD")) begin
+      trail_core.knobs.hold_write = 1'b1;
+      while (!(trail_core.unwritten_stores() >= kept_back && trail_core.unanswered_writes() == 0 &&
+               trail_core.unanswered_reads() == 0) && tb_cycle < start_cycle + 5000)
         cycles(1);
-
-    // The write of that store goes out in the cycle after it retires, the W
-    // of the next one is held
-    if ($test$plusargs("HOLD_W")) begin
-      cycles(1);
-      trail_core.knobs.hold_w = 1'b1;
-      cycles(1);
-      while ((hlsc_tb_top.trail_bus.cmt_valid & hlsc_tb_top.trail_bus.cmt_st_we) == '0 &&
-             tb_cycle < start_cycle + 5000)
-        cycles(1);
+      expect_that(trail_core.unwritten_stores() >= kept_back,
+                  $sformatf("%0d trailing stores kept back, %0d wanted",
+                            trail_core.unwritten_stores(), kept_back));
     end
+
     // The interconnect takes no write until the safe state, so that the
     // trailing core's later writes complete at its port only after it
     trail_core.knobs.ignore_halt = 1'b1;
     if (!$test$plusargs("BUSY_LEAD")) mem.aw_ready_pct = 0;
     reg_write(REG_CTRL, 32'h10 | MODE_SPLIT);
     start_cycle = tb_cycle;
+
+    // The kept writes go out once the halt has started. The W beat of the
+    // first is shown at once, the W beat of the next one is held.
+    if (!$test$plusargs("BUSY_LEAD")) begin
+      while (hlsc_tb_top.trail_bus.halt_req !== 1'b1 && tb_cycle < start_cycle + 5000) cycles(1);
+      expect_that(trail_core.unwritten_stores() >= kept_back,
+                  "the trailing core wrote a kept store before the halt");
+      trail_core.knobs.hold_write = 1'b0;
+      if ($test$plusargs("HOLD_W")) begin
+        cycles(1);
+        trail_core.knobs.hold_w = 1'b1;
+      end
+    end
     while (!safe_state && tb_cycle < start_cycle + 5000) cycles(1);
     expect_that(safe_state === 1'b1, "no safe state after the halt timeout");
     cycles(2);
