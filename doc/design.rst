@@ -356,6 +356,13 @@ forwarded only when its handshake falls outside a halt. When discard rises, the 
 writes in the capture queue (``done_count``) are counted, and these writes are still
 forwarded, so a write that completed before the safe state reaches the interconnect.
 
+For the resync drain the unit shows ``fwd_open`` while a trailing read is presented or a
+forwarded read lacks its last beat, and ``fwd_write_open`` while a trailing write is
+presented, waits in the capture queues (``aw_count``, ``w_count``), is owed a forwarded
+response (``fwd_cnt_q``) or has a local answer waiting for BREADY. A write leaves the capture
+queues in the cycle it joins the forwarded count or the local answers, so
+``fwd_write_open`` has no gap from the first AW or W of a write to its B handshake.
+
 Interconnect port
 -----------------
 
@@ -435,7 +442,7 @@ window, so the trailing side reads flops only. In the cycle before the halt requ
 (``halt_next`` from the recovery sequencer) the fence closes at ``trail_last`` and keeps that
 number until the requests fall, across the reload of the trace counters. In split mode it
 also closes at ``trail_last`` from the cycle after ``drain`` rises, so the trailing core stops
-at the start of a resync and its forwarded reads finish in the drain.
+at the start of a resync and its forwarded reads and writes finish in the drain.
 
 Replay. After a rollback mptr, rptr and tptr restart at head, and the lead records are
 matched against the kept events. A departure ends the replay early and is reported to the
@@ -502,8 +509,8 @@ A resync passes through QUIET and DRAIN. QUIET waits until the count of accepted
 equals the count of lead load-class records seen since the last flush. DRAIN closes the lead
 fence and waits until the retired stores are written and the store buffer is empty, and in
 lockstep until the trailing core and the shadow have reached ``lead_last``. In split mode it
-waits instead until the load replicator shows ``fwd_open`` low, that is no trailing read
-presented and no forwarded read without its last beat. HALT and LOAD follow as in a rollback
+waits instead until the load replicator shows ``fwd_open`` and ``fwd_write_open`` low, so no
+trailing read or write is open when the halt starts. HALT and LOAD follow as in a rollback
 but without discard, and RESUME acknowledges the new mode and latency to the registers. A
 rollback decided during QUIET or DRAIN takes over, and the resync request stays pending
 until the replay has ended.

@@ -539,3 +539,26 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        recovery proof task ``prove_rready`` (75 cycles with cores halted within 48 cycles),
        core monitor check in every test
      - passes
+   * - DR-resync2-1
+     - A split-mode resync drain waited for the trailing core's forwarded reads but not for
+       its writes. A trailing store whose write went to a device that answers more than
+       about 64 cycles after the halt request kept the trailing core from halting, and the
+       halt timeout set the safe state on a legal mode change. With seed 101 the CTRL write
+       in cycle 27534 was followed by the halt request in 27539 with six trailing writes
+       unanswered, and by the timeout in 27603.
+     - high, safe state without a fault
+     - In split mode the drain also waits until no trailing write is open, from the first
+       cycle its AW or W is presented up to its B handshake, shown as ``fwd_write_open`` by
+       the trailing write side (presented AW or W, the capture queues, ``fwd_cnt_q`` and
+       the local answers). The trailing fence and the core contract's write rule leave no
+       retired store unwritten at the halt. The recovery checker asserts that no trailing
+       write is open as a split-mode resync halt starts, the load replicator checker
+       compares ``fwd_write_open`` with a count taken from the trailing handshakes, and the
+       model checks the rise. ``test_split_safe_state_inflight`` and its two variants now
+       keep the trailing core's last writes back until the halt has started, because a core
+       that keeps the contract no longer has a write open at the safe state.
+     - ``test_split_resync_slow_write`` (a trailing write answered 200 cycles late is in
+       flight at the CTRL write, and the halt request follows its response by one cycle),
+       ``test_split_safe_state_inflight``, ``test_split_safe_state_hold_w``, recovery proof
+       (``p_split_halt_no_write``)
+     - passes
