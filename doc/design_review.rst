@@ -491,3 +491,21 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``test_open_reads_fault_l8``, ``test_open_reads_fault_l256``, fault-manager proof
        (``p_rollback_pulse``, ``p_rollback_once``)
      - passes
+   * - DR-sweepci-1
+     - Three top-level tests failed in the seed sweep because their random stimulus did not
+       reach the corner they check. ``test_l8_trailing_stalls`` at seed 103 lagged at most
+       4 cycles against the 5 it asks for. ``test_open_reads_l256`` and
+       ``test_open_reads_fault_l256`` at seed 105 had at most 7 trailing reads open against
+       a run of 8. The trailing fence admits a trailing read only once the lead has retired
+       its load, so a whole run is open only when the trailing core starts it a run behind
+       the lead.
+     - low, test stimulus
+     - ``test_l8_trailing_stalls`` paces the trailing core at a lag of 5 cycles, with its
+       own stalls off, when 1,500 lead records after the resync have gone by without that
+       lag, until the model has compared a record at it. The open-read tests at L = 256
+       hold the trailing core at the first load of a round, before a stretch of RREADY low,
+       until the lead has retired the round's loads, and do so until the trailing core has
+       had a whole run open. Each hold has a watchdog of 400 cycles. The checks are
+       unchanged.
+     - the three tests at seeds 101 to 105 in ``make sweep``
+     - passes

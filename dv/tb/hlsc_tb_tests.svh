@@ -144,6 +144,28 @@
     finish(24 * 20);
   endtask
 
+  // Random stalls bring the trailing core within a cycle or two of its cut-off
+  // at most seeds, but not at all. When the given number of lead records has
+  // gone by with no lag of min_lag cycles or more, the trailing core retires
+  // each record exactly min_lag cycles after the lead, with its own stalls
+  // off, until the model has compared a record at that lag or 400 cycles have
+  // passed.
+  task automatic steer_trailing_lag(int unsigned min_lag, longint unsigned records);
+    int unsigned     stall_pct;
+    longint unsigned limit;
+    wait_records(model_count(N_LEAD_RECORDS) + records, 100000);
+    if (model_count(N_MAX_LAG) >= min_lag) return;
+    notes.push_back($sformatf("lag at most %0d cycles after %0d records, the trailing core is paced",
+                              model_count(N_MAX_LAG), records));
+    stall_pct = trail_core.knobs.stall_pct;
+    trail_core.knobs.stall_pct = 0;
+    trail_core.pace_behind(lead_core, min_lag);
+    limit = tb_cycle + 400;
+    while (model_count(N_MAX_LAG) < min_lag && tb_cycle < limit) cycles(1);
+    trail_core.pace_behind(lead_core, 0);
+    trail_core.knobs.stall_pct = stall_pct;
+  endtask
+
   // The trailing core stalls at random, up to the cut-off but never past it.
   // A trailing load takes about four cycles through its read, which leaves too
   // little slack at L = 8 for stalls, so the program has no loads or traps.
@@ -170,6 +192,7 @@
     set_mode(MODE_DETECT);
     device_region();
     resync(8, MODE_DETECT);
+    steer_trailing_lag(5, 1500);
     wait_lead_at_idle(200000);
     drain(8);
     read_status();

@@ -79,10 +79,40 @@
     end
   endtask
 
-  // RREADY of both cores low for a stretch, then high
+  // The trailing fence admits a trailing read only once the lead has retired
+  // its load, so the trailing core has a whole run of reads open only when it
+  // starts the run a run behind the lead. Random timing gives that late or
+  // never at some seeds. The trailing core is therefore held at the first load
+  // of a round until the lead has retired the round's loads, and let go as
+  // RREADY falls. Each hold gives up after 400 cycles.
+  int unsigned trail_holds;
+
+  task automatic hold_trailing_for_run();
+    int unsigned      stall_pct;
+    int unsigned      stall_max;
+    longint unsigned  limit;
+    logic [SEQ_W-1:0] last_load;
+    limit = tb_cycle + 400;
+    while (trail_core.state().pc != prog.addr_of("round") && tb_cycle < limit) cycles(1);
+    if (tb_cycle >= limit) return;
+    trail_holds++;
+    stall_pct = trail_core.knobs.stall_pct;
+    stall_max = trail_core.knobs.stall_max;
+    trail_core.knobs.stall_pct = 100;
+    trail_core.knobs.stall_max = 1;
+    last_load = trail_core.next_seq() + SEQ_W'(RUN_LOADS - 1);
+    while (!seq_at_or_before(last_load, lead_core.last_seq()) && tb_cycle < limit) cycles(1);
+    trail_core.knobs.stall_pct = stall_pct;
+    trail_core.knobs.stall_max = stall_max;
+  endtask
+
+  // RREADY of both cores low for a stretch, then high. With steer set, every
+  // low stretch starts with a trailing hold until the trailing core has had a
+  // whole run of reads open.
   bit rready_toggling;
 
-  task automatic toggle_rready(int unsigned low, int unsigned high, int unsigned low_pct);
+  task automatic toggle_rready(int unsigned low, int unsigned high, int unsigned low_pct,
+                               bit steer);
     rready_toggling = 1'b1;
     while (rready_toggling) begin
       lead_core.knobs.rready_pct  = low_pct;
@@ -91,6 +121,7 @@
       lead_core.knobs.rready_pct  = 100;
       trail_core.knobs.rready_pct = 100;
       cycles(high);
+      if (steer && trail_core.open_reads_peak() < RUN_LOADS) hold_trailing_for_run();
     end
   endtask
 
@@ -123,8 +154,8 @@
     if (latency != 64) resync(latency, MODE_ROLLBACK);
     fork
       watch_waiting_answers();
-      if (latency <= 16) toggle_rready(1, 4, 0);
-      else toggle_rready(60, 40, 0);
+      if (latency <= 16) toggle_rready(1, 4, 0, 1'b0);
+      else toggle_rready(60, 40, 0, 1'b1);
     join_none
     wait_records(model_count(N_LEAD_RECORDS) + 1500, 100000);
     expect_that(model_count(N_FAULTS) == 0 && model_count(N_ROLLBACKS) == 0,
@@ -173,6 +204,8 @@
                 $sformatf("at most %0d lead reads open behind RREADY low", lead_waiting_peak));
     notes.push_back($sformatf("trailing answers behind RREADY low: at most %0d, %0d cycles with two or more; lead reads open behind it: at most %0d",
                               trail_waiting_peak, trail_waiting_cycles, lead_waiting_peak));
+    if (latency > 16)
+      notes.push_back($sformatf("%0d trailing holds at the start of a run", trail_holds));
     finish(5 * rounds);
   endtask
 
