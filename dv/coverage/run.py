@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import os
 import pathlib
 import re
@@ -14,7 +13,8 @@ from collections import defaultdict
 sys.dont_write_bytecode = True
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import PASS_MARK, read_list  # noqa: E402
+from jobslots import Slots  # noqa: E402
+from run_tests import COVERAGE_FILE, PASS_MARK, RESULTS, read_list, verilator_build  # noqa: E402
 
 HERE = ROOT / "dv" / "coverage"
 RTL_FILE = re.compile(r"rtl/hlsc_\w+\.sv")
@@ -24,11 +24,6 @@ MIN_PERCENT = 90.0
 # The shipped top is built once more and run without stimulus. Its points enter the merge with
 # their counts cleared, so units that no test reaches yet still count against the totals.
 CENSUS = ("rtl/hlsc.f", "hlsc_top")
-
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
-             "--coverage-line", "--coverage-user", "--output-split", "10000",
-             "--output-split-cfuncs", "1000"]
 
 
 # COVERAGE DATABASE
@@ -133,40 +128,59 @@ def read_names(path):
     return names
 
 
-# BUILD AND RUN
-def source_size(filelist):
-    total = 0
-    for raw in (ROOT / filelist).read_text().splitlines():
-        words = raw.split("//", 1)[0].split()
-        if len(words) == 2 and words[0] == "-f":
-            total += source_size(words[1])
-        elif len(words) == 1 and not words[0].startswith(("+", "-")):
-            path = ROOT / words[0]
-            total += path.stat().st_size if path.exists() else 0
-    return total
+# RUNS
+# The runs are those of the regression's Verilator leg built with coverage, either a run of
+# the regression made here or one that the caller made before (--from).
+def regress(build_root, args):
+    cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--build", str(build_root),
+           "--jobs", str(args.jobs), "--timeout", str(args.timeout), "--list", args.list,
+           "--sim", "verilator", "--coverage", "--build-also", ":".join(CENSUS)]
+    subprocess.call(cmd, cwd=ROOT)
 
 
-def build(key, build_root, jobs):
-    filelist, top = key
-    tag = top + "_" + filelist.replace("/", "_").replace(".", "_")
-    mdir = build_root / "verilator" / tag
-    log = build_root / "verilator" / (tag + ".build.log")
-    log.parent.mkdir(parents=True, exist_ok=True)
-    cmd = VERILATOR + ["-j", str(jobs), "--top-module", top, "-f", filelist,
-                       "-Mdir", str(mdir), "-o", "sim"]
-    with open(log, "w") as out:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    return rc == 0, mdir / "sim", log
+def read_results(runs_root, errors):
+    path = runs_root / RESULTS
+    if not path.is_file():
+        errors.append(f"no results of a regression run in {runs_root}")
+        return {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != "# coverage on":
+        errors.append(f"the regression run in {runs_root} was not built with coverage")
+        return {}
+    results = {}
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) >= 3:
+            results[(fields[0], fields[1])] = fields[2]
+    return results
+
+
+def collect(tests, runs_root, errors):
+    results = read_results(runs_root, errors)
+    files = []
+    for test in tests:
+        verdict = results.get((test.name, "verilator"))
+        dat = runs_root / "runs" / f"{test.name}.verilator" / COVERAGE_FILE
+        if verdict == "PASS" and dat.is_file():
+            files.append(dat)
+        elif verdict == "PASS":
+            errors.append(f"{test.name} passed without a coverage file")
+        elif verdict == "KNOWN":
+            print(f"KNOWN {test.name}: left out of the merge", flush=True)
+        elif verdict is None:
+            errors.append(f"{test.name} has no result in {runs_root / RESULTS}")
+        else:
+            errors.append(f"{test.name} failed, so its coverage is left out of the merge")
+    return files
 
 
 def run(name, binary, arguments, work, timeout):
     work.mkdir(parents=True, exist_ok=True)
-    dat = work / "coverage.dat"
+    dat = work / COVERAGE_FILE
     if dat.exists():
         dat.unlink()
     log = work / "run.log"
     cmd = [str(binary)] + arguments + [f"+verilator+coverage+file+{dat}"]
-    start = time.time()
     try:
         with open(log, "w") as out:
             out.write(" ".join(shlex.quote(c) for c in cmd) + "\n")
@@ -174,64 +188,27 @@ def run(name, binary, arguments, work, timeout):
             rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                  timeout=timeout)
     except subprocess.TimeoutExpired:
-        return name, False, f"wall-clock limit of {timeout} s, see {log}", dat, time.time() - start
-    passed = rc == 0 and PASS_MARK in log.read_text(errors="replace") and dat.exists()
-    reason = "" if passed else f"exit {rc}, see {log}"
-    return name, passed, reason, dat, time.time() - start
+        return False, dat
+    return rc == 0, dat
 
 
-def build_and_run(tests, build_root, jobs, timeout, errors):
-    # Largest builds start first, because they set the run time
-    keys = sorted({(t.filelist, t.top) for t in tests} | {CENSUS},
-                  key=lambda key: -source_size(key[0]))
-    parallel = min(len(keys), max(1, jobs // 2))
-    build_jobs = max(1, jobs // parallel)
-    results = []
-    census = None
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as builders, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as runners:
-        # The largest build gets every job, because its compile is split into as many parts
-        pending = {builders.submit(build, key, build_root, jobs if index == 0 else build_jobs): key
-                   for index, key in enumerate(keys)}
-        runs = []
-        for future in concurrent.futures.as_completed(pending):
-            key = pending[future]
-            ok, binary, log = future.result()
-            print(f"{'BUILT' if ok else 'FAIL '} {key[1]} ({key[0]})", flush=True)
-            if not ok:
-                errors.append(f"build of {key[1]} ({key[0]}) failed, see {log}")
-                continue
-            if key == CENSUS:
-                census = runners.submit(run, "census", binary, [], build_root / "census", timeout)
-            for test in tests:
-                if (test.filelist, test.top) != key:
-                    continue
-                arguments = [f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"]
-                arguments += test.plusargs
-                runs.append((test, runners.submit(run, test.name, binary, arguments,
-                                                  build_root / "runs" / test.name, timeout)))
-
-        for test, future in runs:
-            name, passed, reason, dat, seconds = future.result()
-            if passed:
-                print(f"PASS  {name} {seconds:.0f} s", flush=True)
-                results.append(dat)
-            elif test.known_failing:
-                print(f"KNOWN {name} {seconds:.0f} s: {reason}, left out of the merge", flush=True)
-            else:
-                print(f"FAIL  {name} {seconds:.0f} s: {reason}", flush=True)
-                errors.append(f"{name} failed, so its coverage is left out of the merge")
-
-    census_dat = None
-    if census is not None:
-        _, _, _, dat, _ = census.result()
-        if dat.exists():
-            census_dat = build_root / "census.dat"
-            write_points(census_dat, [(fields, 0) for fields, _ in read_points(dat)])
-    if census_dat is None:
+# A census built by the regression (--build-also) is found up to date and not built again
+def census(runs_root, build_root, args, errors):
+    slots = Slots(args.jobs)
+    try:
+        ok, binary, log = verilator_build(runs_root, CENSUS[0], CENSUS[1], args.jobs, True, slots)
+    finally:
+        slots.close()
+    if not ok:
+        errors.append(f"build of {CENSUS[1]} ({CENSUS[0]}) failed, see {log}")
+        return None
+    _, dat = run("census", binary, [], build_root / "census", args.timeout)
+    if not dat.exists():
         errors.append("the census of the shipped top gave no coverage file")
-    return results, census_dat
+        return None
+    census_dat = build_root / "census.dat"
+    write_points(census_dat, [(fields, 0) for fields, _ in read_points(dat)])
+    return census_dat
 
 
 # FIGURES
@@ -352,6 +329,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--exclusions", default=str(HERE / "exclusions.txt"))
     parser.add_argument("--cover-points", default=str(HERE / "cover_points.txt"))
+    parser.add_argument("--from", dest="runs", default="",
+                        help="the build folder of a regression run with --coverage, whose runs "
+                             "are merged instead of running the regression here")
     args = parser.parse_args()
 
     start = time.time()
@@ -370,10 +350,16 @@ def main():
         print("no test runs under Verilator")
         return 1
 
-    # Build, run and merge
-    results, census = build_and_run(tests, build_root, args.jobs, args.timeout, errors)
+    # Run, collect and merge
+    if args.runs:
+        runs_root = pathlib.Path(args.runs).resolve()
+    else:
+        runs_root = build_root
+        regress(build_root, args)
+    results = collect(tests, runs_root, errors)
+    census_dat = census(runs_root, build_root, args, errors)
     merged = build_root / "merged.dat"
-    inputs = [str(p) for p in results] + ([str(census)] if census else [])
+    inputs = [str(p) for p in results] + ([str(census_dat)] if census_dat else [])
     if not inputs or subprocess.call(["verilator_coverage", "--write", str(merged)] + inputs,
                                      cwd=ROOT, stdout=subprocess.DEVNULL) != 0:
         print("FAIL  the coverage files could not be merged")
