@@ -7,11 +7,16 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import threading
 import time
+from contextlib import contextmanager
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+sys.path.insert(1, str(pathlib.Path(__file__).resolve().parent.parent))
 import draw  # noqa: E402
+from jobslots import Slots  # noqa: E402
+from run_tests import read_list, source_size  # noqa: E402
 
 ROOT = draw.ROOT
 MAX_WAIVED = 2
@@ -84,18 +89,53 @@ def lint(tree, test, log):
         return subprocess.call(cmd, cwd=tree, stdout=out, stderr=subprocess.STDOUT) == 0
 
 
+@contextmanager
+def core(slots):
+    slots.take(1)
+    try:
+        yield
+    finally:
+        slots.give(1)
+
+
+# Unmodified copies hold the same sources, so their lint runs once for each file list and
+# top, and the other baselines of that testbench wait for it.
+_baseline_lints = {}
+_baseline_guard = threading.Lock()
+
+
+def baseline_lint(tree, test, log, slots):
+    with _baseline_guard:
+        entry = _baseline_lints.setdefault((test.filelist, test.top), [threading.Lock(), None])
+    with entry[0]:
+        if entry[1] is None:
+            with core(slots):
+                entry[1] = (lint(tree, test, log), log)
+        elif entry[1][1] != log:
+            log.write_text(f"an unmodified copy of the same sources, see {entry[1][1]}\n")
+    return entry[1][0]
+
+
 # Returns the verdict and a note. Every leg of the test runs, so a kill by any simulator
-# counts, and a build or wall-clock failure of any leg makes the row not run.
-def run_test(tree, work, tag, test_name, use_verilator, timeout):
+# counts, and a build or wall-clock failure of any leg makes the row not run. The lint and
+# the legs hold one core of the slots, which a baseline takes only after its lint.
+def run_test(tree, work, tag, test_name, use_verilator, timeout, slots, unmodified=False):
     runner = load_runner(tree, tag)
     tests = {t.name: t for t in runner.read_list(tree / "dv" / "tests.list")}
     test = tests.get(test_name)
     if test is None:
         return NO_TEST, ""
     work.mkdir(parents=True, exist_ok=True)
-    if not lint(tree, test, work / "lint.log"):
-        return NOT_BUILT, f"see {work / 'lint.log'}"
+    log = work / "lint.log"
+    if unmodified and not baseline_lint(tree, test, log, slots):
+        return NOT_BUILT, f"see {log}"
+    with core(slots):
+        if not unmodified and not lint(tree, test, log):
+            return NOT_BUILT, f"see {log}"
+        return run_legs(runner, test, work, use_verilator, timeout)
 
+
+def run_legs(runner, test, work, use_verilator, timeout):
     failed = []
     for sim in test.sims:
         if sim == "verilator" and not use_verilator:
@@ -113,15 +153,15 @@ def run_test(tree, work, tag, test_name, use_verilator, timeout):
     return PASSED, ""
 
 
-def baseline(build, test_name, args):
+def baseline(build, test_name, args, slots):
     tree = build / "baseline" / test_name / "tree"
     copy_tree(tree)
     verdict, note = run_test(tree, tree.parent / "work", f"base_{test_name}", test_name,
-                             args.verilator, args.timeout)
+                             args.verilator, args.timeout, slots, unmodified=True)
     return test_name, verdict, note
 
 
-def mutant(build, row, args):
+def mutant(build, row, args, slots):
     start = time.time()
     tree = build / row["id"] / "tree"
     copy_tree(tree)
@@ -129,7 +169,7 @@ def mutant(build, row, args):
     if number is None:
         return row, LINE_GONE, note, time.time() - start
     verdict, detail = run_test(tree, tree.parent / "work", row["id"], row["test"],
-                               args.verilator, args.timeout)
+                               args.verilator, args.timeout, slots)
     if verdict == PASSED:
         verdict = SURVIVED
     note = "; ".join(n for n in (note, detail) if n)
@@ -192,23 +232,38 @@ def main():
     rows_of = {}
     for row in runnable:
         rows_of.setdefault(row["test"], []).append(row)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # A test's mutants are queued as soon as its own baseline passes
-        bases = [pool.submit(baseline, build, name, args) for name in sorted(rows_of)]
-        jobs = []
-        for future in concurrent.futures.as_completed(bases):
-            name, verdict, note = future.result()
-            if verdict == PASSED:
-                jobs += [pool.submit(mutant, build, r, args) for r in rows_of[name]]
-                continue
-            problems.append(f"{name} does not pass on an unmodified copy ({verdict}) {note}")
-            for row in rows_of[name]:
-                results[row["id"]] = (row, BASELINE_FAILS, "", 0.0)
+    # Mutants run beside their test's baseline, the largest testbench first, because its
+    # lint takes longest. A baseline that fails turns its rows into that verdict. Baselines
+    # that wait for another's lint get threads of their own.
+    listed = {t.name: t for t in read_list(ROOT / "dv" / "tests.list")}
+    keys = {name: (listed[name].filelist, listed[name].top) if name in listed else (name, "")
+            for name in rows_of}
+    names = sorted(rows_of, key=lambda name: (-source_size(keys[name][0]), name))
+    waiting = len(keys) - len(set(keys.values()))
+    slots = Slots(args.jobs)
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + waiting) as pool:
+            bases = {}
+            jobs = []
+            for name in names:
+                bases[name] = pool.submit(baseline, build, name, args, slots)
+                jobs += [pool.submit(mutant, build, r, args, slots) for r in rows_of[name]]
 
-        for future in concurrent.futures.as_completed(jobs):
-            row, verdict, note, seconds = future.result()
-            results[row["id"]] = (row, verdict, note, seconds)
-            print(f"{row['id']}  {verdict}  {seconds:.0f} s", flush=True)
+            failed_bases = set()
+            for name in names:
+                _, verdict, note = bases[name].result()
+                if verdict != PASSED:
+                    failed_bases.add(name)
+                    problems.append(f"{name} does not pass on an unmodified copy ({verdict}) {note}")
+
+            for future in concurrent.futures.as_completed(jobs):
+                row, verdict, note, seconds = future.result()
+                if row["test"] in failed_bases:
+                    verdict, note, seconds = BASELINE_FAILS, "", 0.0
+                results[row["id"]] = (row, verdict, note, seconds)
+                print(f"{row['id']}  {verdict}  {seconds:.0f} s", flush=True)
+    finally:
+        slots.close()
 
     print()
     print(f"{'id':<5} {'file:line':<32} {'class':<8} {'test':<20} {'result':<22} note")
