@@ -11,15 +11,25 @@ ASAP7_F := syn/hlsc_asap7.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hlsc_top rtl/hlsc_waivers.vlt
 SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 
-.PHONY: ci lint lint-rtl lint-asap7 lint-chk test elab elab-rtl elab-asap7 mutants coverage formal synth pnr model clean rollbacks
+.PHONY: ci ci-test ci-coverage lint lint-rtl lint-asap7 lint-chk test elab elab-rtl elab-asap7 mutants coverage formal synth pnr model clean rollbacks
 
-# The short steps, each a few single-threaded commands, run side by side, and the long ones
-# after them, each with every job.
+# Every step runs side by side under the jobserver of one make with JOBS jobs. The runners
+# of the regression, the mutants and the proofs take a token for each core past their own,
+# and each starts its longest work first. The regression builds its Verilator leg with
+# coverage, and coverage then merges those runs rather than running them again. The
+# regression's summary is repeated at the end.
 ci:
-	$(MAKE) -j$(JOBS) --output-sync=target lint-rtl lint-asap7 lint-chk elab-rtl elab-asap7 formal
-	$(MAKE) test
-	$(MAKE) mutants
-	$(MAKE) coverage
+	$(MAKE) -j$(JOBS) --output-sync=target formal ci-test mutants lint-rtl lint-asap7 lint-chk \
+	  elab-rtl elab-asap7 ci-coverage
+	@cat $(BUILD)/test/summary.txt
+
+ci-test:
+	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --coverage \
+	  --build-also rtl/hlsc.f:hlsc_top
+
+ci-coverage: ci-test
+	python3 dv/coverage/run.py --build $(abspath $(BUILD))/coverage --jobs $(JOBS) \
+	  --from $(abspath $(BUILD))/test
 
 # LINT
 lint: lint-rtl lint-asap7 lint-chk

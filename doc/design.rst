@@ -722,3 +722,23 @@ mark. Failures of tests marked known-failing are counted apart. ``build/sweep/sw
 holds one line per run (test, seed, result, first error line and log), the failures grouped
 by their first error line with the numbers masked, and the summary line. The target fails
 when any run of a test not marked known-failing fails.
+
+Regression and CI schedule
+--------------------------
+
+``dv/run_tests.py`` runs every line of ``dv/tests.list`` on each simulator that the line
+names. The Verilator builds start first, the largest first, because most Verilator runs wait
+for the top's build. Each run takes one core, and the runs go longest first by the times of
+the last run in the same build folder (``durations.tsv``). Runs with no recorded time go
+ahead of the others: the Verilator leg first, then the larger testbench and the longer
+watchdog. A build verilates on one core and compiles on as many as are free. The runner
+writes each result to ``results.tsv`` and the summary line to ``summary.txt``.
+
+``make ci`` runs every step under one make with ``JOBS`` jobs. The proofs, the regression,
+the mutants, the lint and the elaboration check run side by side, and coverage follows the
+regression. The runners, the proof script and each Verilator compile take a token of make's
+jobserver for every core past their own, so the steps together never run more than ``JOBS``
+jobs at once. The regression builds its Verilator leg with coverage (``--coverage``), and
+coverage merges those runs (``--from``), so each testbench is built and run once under
+Verilator. The checks, the test legs and the pass and fail rules are those of ``make test``,
+``make mutants``, ``make coverage`` and ``make formal`` run one after another.

@@ -509,3 +509,19 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        unchanged.
      - the three tests at seeds 101 to 105 in ``make sweep``
      - passes
+   * - DR-sweepci-2
+     - ``make ci`` took 44 minutes on 8 cores, against the aim of half an hour. The proofs
+       ran first, then the regression, the mutants and coverage one after another. Coverage
+       built and ran the Verilator leg of the regression a second time, a mutant's baseline
+       had to pass before its rows started, the top testbench's lint ran once for every
+       unmodified copy, and the runs of each step went in list order.
+     - low, CI time
+     - Every step of ``make ci`` runs under one make with ``JOBS`` jobs and shares its
+       jobserver, and coverage follows the regression. The regression builds its Verilator
+       leg with coverage and coverage merges those runs. Runs, proof tasks and mutant rows
+       start longest first, mutant rows run beside their baseline, and unmodified copies of
+       one testbench are linted once. The checks, test legs and pass and fail rules are
+       unchanged.
+     - the runners on a subset at two jobs (Henrietta-LSC design, Regression and CI
+       schedule)
+     - measured on a subset, no full ``make ci`` run
