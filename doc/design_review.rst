@@ -522,6 +522,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        start longest first, mutant rows run beside their baseline, and unmodified copies of
        one testbench are linted once. The checks, test legs and pass and fail rules are
        unchanged.
-     - the runners on a subset at two jobs (Henrietta-LSC design, Regression and CI
-       schedule)
+     - the 17 unit and core-model tests of the compare, record FIFO, RAM, lead-path and
+       store-buffer benches and the core models, regression and coverage at two jobs: 629 s
+       before and 388 s after, with the same 32 legs passed and the same coverage figures
      - measured on a subset, no full ``make ci`` run
