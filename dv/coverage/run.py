@@ -14,7 +14,7 @@ sys.dont_write_bytecode = True
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
 from jobslots import Slots  # noqa: E402
-from run_tests import COVERAGE_FILE, PASS_MARK, RESULTS, read_list, verilator_build  # noqa: E402
+from run_tests import COVERAGE_FILE, RESULTS, read_list, verilator_build  # noqa: E402
 
 HERE = ROOT / "dv" / "coverage"
 RTL_FILE = re.compile(r"rtl/hlsc_\w+\.sv")

@@ -254,7 +254,8 @@ def main():
                 _, verdict, note = bases[name].result()
                 if verdict != PASSED:
                     failed_bases.add(name)
-                    problems.append(f"{name} does not pass on an unmodified copy ({verdict}) {note}")
+                    problems.append(f"{name} does not pass on an unmodified copy ({verdict}) "
+                                    f"{note}")
 
             for future in concurrent.futures.as_completed(jobs):
                 row, verdict, note, seconds = future.result()
