@@ -625,3 +625,39 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        ``test_split_safe_state_inflight``, ``test_split_safe_state_hold_w``, recovery proof
        (``p_split_halt_no_write``)
      - passes
+     - passes
+   * - DR-sweepci-1
+     - Three top-level tests failed in the seed sweep because their random stimulus did not
+       reach the corner they check. ``test_l8_trailing_stalls`` at seed 103 lagged at most
+       4 cycles against the 5 it asks for. ``test_open_reads_l256`` and
+       ``test_open_reads_fault_l256`` at seed 105 had at most 7 trailing reads open against
+       a run of 8. The trailing fence admits a trailing read only once the lead has retired
+       its load, so a whole run is open only when the trailing core starts it a run behind
+       the lead.
+     - low, test stimulus
+     - ``test_l8_trailing_stalls`` paces the trailing core at a lag of 5 cycles, with its
+       own stalls off, when 1,500 lead records after the resync have gone by without that
+       lag, until the model has compared a record at it. The open-read tests at L = 256
+       hold the trailing core at the first load of a round, before a stretch of RREADY low,
+       until the lead has retired the round's loads, and do so until the trailing core has
+       had a whole run open. Each hold has a watchdog of 400 cycles. The checks are
+       unchanged.
+     - the three tests at seeds 101 to 105 in ``make sweep``
+     - passes
+   * - DR-sweepci-2
+     - ``make ci`` took 44 minutes on 8 cores, against the aim of half an hour. The proofs
+       ran first, then the regression, the mutants and coverage one after another. Coverage
+       built and ran the Verilator leg of the regression a second time, a mutant's baseline
+       had to pass before its rows started, the top testbench's lint ran once for every
+       unmodified copy, and the runs of each step went in list order.
+     - low, CI time
+     - Every step of ``make ci`` runs under one make with ``JOBS`` jobs and shares its
+       jobserver, and coverage follows the regression. The regression builds its Verilator
+       leg with coverage and coverage merges those runs. Runs, proof tasks and mutant rows
+       start longest first, mutant rows run beside their baseline, and unmodified copies of
+       one testbench are linted once. The checks, test legs and pass and fail rules are
+       unchanged.
+     - the 17 unit and core-model tests of the compare, record FIFO, RAM, lead-path and
+       store-buffer benches and the core models, regression and coverage at two jobs: 629 s
+       before and 388 s after, with the same 32 legs passed and the same coverage figures
+     - measured on a subset, no full ``make ci`` run
