@@ -625,7 +625,6 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        ``test_split_safe_state_inflight``, ``test_split_safe_state_hold_w``, recovery proof
        (``p_split_halt_no_write``)
      - passes
-     - passes
    * - DR-sweepci-1
      - Three top-level tests failed in the seed sweep because their random stimulus did not
        reach the corner they check. ``test_l8_trailing_stalls`` at seed 103 lagged at most
