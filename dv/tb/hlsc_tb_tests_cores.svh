@@ -568,7 +568,7 @@
     // Lockstep, RREADY low for stretches
     trail_ar_restart();
     fork
-      toggle_rready(60, 40, 0);
+      toggle_rready(60, 40, 0, 1'b0);
     join_none
     records = model_count(N_LEAD_RECORDS);
     wait_records(records + 1500, 100000);
