@@ -11,3 +11,4 @@ rtl/lbist/chk/hlsc_lbist_decomp_bind.sv
 rtl/lbist/chk/hlsc_lbist_compact_bind.sv
 rtl/lbist/chk/hlsc_lbist_misr_bind.sv
 rtl/lbist/chk/hlsc_lbist_scan_chk.sv
+rtl/lbist/chk/hlsc_lbist_proof_chk.sv
