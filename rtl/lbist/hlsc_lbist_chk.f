@@ -11,4 +11,7 @@ rtl/lbist/chk/hlsc_lbist_decomp_bind.sv
 rtl/lbist/chk/hlsc_lbist_compact_bind.sv
 rtl/lbist/chk/hlsc_lbist_misr_bind.sv
 rtl/lbist/chk/hlsc_lbist_scan_chk.sv
-rtl/lbist/chk/hlsc_lbist_proof_chk.sv
+rtl/lbist/chk/hlsc_lbist_proof_chk_pkg.sv
+rtl/lbist/chk/hlsc_lbist_proof_chk_model.sv
+rtl/lbist/chk/hlsc_lbist_proof_chk_schedule.sv
+rtl/lbist/chk/hlsc_lbist_proof_chk_result.sv
