@@ -23,10 +23,10 @@ TABLE_NOTE = [
 EXCLUDED = {"hlsc_pkg.sv", "hlsc_top.sv"}
 
 
-def unit_files(root):
+def unit_files(root, block):
     files = []
-    for path in sorted((root / "rtl").glob("hlsc_*.sv")):
-        if path.name in EXCLUDED:
+    for path in sorted((root / block.folder).glob(f"{block.prefix}*.sv")):
+        if path.name in block.excluded:
             continue
         text = path.read_text()
         if re.search(r"^\s*(interface|package)\b", text, re.M):
@@ -126,9 +126,9 @@ def parse_line(code):
     return None
 
 
-def candidate_lines(root):
+def candidate_lines(root, block):
     pools = {"control": [], "data": []}
-    for path in unit_files(root):
+    for path in unit_files(root, block):
         depth = 0
         previous = ";"
         for number, raw in enumerate(path.read_text().splitlines(), start=1):
@@ -202,22 +202,66 @@ OPERATORS = [
     ("or_to_bit_and", simple(r"(?<=\s)\|(?=\s)", lambda m: "&")),
 ]
 
+# Datapath units built of XOR trees and fills, which the list above rarely fits
+DATAPATH_OPERATORS = [
+    ("xor_to_or", simple(r"(?<=\s)\^(?=\s)", lambda m: "|")),
+    ("fill_flip", simple(r"(?<![\w'])'[01](?![\w'])",
+                         lambda m: "'1" if m.group(0).endswith("0") else "'0")),
+]
 
-def fault_sites(code, spans):
+
+# BLOCKS
+class Block:
+    def __init__(self, name, folder, prefix, excluded, table, unit_tests=None, operators=None,
+                 filelist="", top="", proof_models=None):
+        self.name = name
+        self.folder = folder
+        self.prefix = prefix
+        self.excluded = excluded
+        self.table = table
+        self.unit_tests = unit_tests  # unit file to test, for a block without unit benches
+        self.operators = operators or OPERATORS
+        self.filelist = filelist  # design of the equivalence proofs
+        self.top = top
+        self.clock = "clk"
+        self.reset = "rst_n"
+        self.proof_models = proof_models or {}  # module replaced by a cycle model in proofs
+
+
+# The logic BIST has no unit testbenches, so each unit names the top-level test that drives
+# it hardest.
+BLOCKS = {
+    "hlsc": Block("hlsc", "rtl", "hlsc_", EXCLUDED, TABLE, filelist="rtl/hlsc.f", top="hlsc_top"),
+    "lbist": Block("lbist", "rtl/lbist", "hlsc_lbist_",
+                   {"hlsc_lbist_pkg.sv", "hlsc_lbist_phase_pkg.sv", "hlsc_lbist_top.sv"},
+                   ROOT / "dv" / "lbist" / "mutants.tsv",
+                   {"hlsc_lbist_ctrl.sv": "test_short_run",
+                    "hlsc_lbist_occ.sv": "test_profile_div2",
+                    "hlsc_lbist_decomp.sv": "test_ate_compressed",
+                    "hlsc_lbist_compact.sv": "test_fault_random",
+                    "hlsc_lbist_misr.sv": "test_short_run",
+                    "hlsc_lbist_regs.sv": "test_apb_errors"},
+                   OPERATORS + DATAPATH_OPERATORS, "rtl/lbist/hlsc_lbist.f", "hlsc_lbist_top",
+                   {"hlsc_clk_gate": "dv/mutants/models/hlsc_clk_gate.sv"}),
+}
+DEFAULT_BLOCK = "hlsc"
+
+
+def fault_sites(code, spans, operators=OPERATORS):
     sites = []
-    for name, find in OPERATORS:
+    for name, find in operators:
         for kind, start, end in spans:
             for site in find(code, start, end, kind):
                 sites.append((name,) + site)
     return sites
 
 
-def mutate(raw, seed, key):
+def mutate(raw, seed, key, operators=OPERATORS):
     code = raw.split("//", 1)[0].rstrip()
     parsed = parse_line(code)
     if not parsed:
         return None
-    sites = fault_sites(code, parsed[1])
+    sites = fault_sites(code, parsed[1], operators)
     if not sites:
         return None
     name, start, end, replacement = random.Random(f"{seed}/{key}").choice(sites)
@@ -266,7 +310,9 @@ def filelist_sources(root, filelist, seen=None):
     return sources
 
 
-def test_for_files(root):
+def test_for_files(root, block):
+    if block.unit_tests is not None:
+        return lambda file: block.unit_tests.get(pathlib.Path(file).name, PENDING)
     runner = load_runner(root)
     tests = [t for t in runner.read_list(root / "dv" / "tests.list") if not t.known_failing]
     ranked = []
@@ -307,12 +353,14 @@ def read_table(path):
 
 
 def draw(args):
-    pools = candidate_lines(ROOT)
-    rows, seeds = read_table(TABLE) if TABLE.exists() else ([], [])
+    block = BLOCKS[args.block]
+    table = block.table
+    pools = candidate_lines(ROOT, block)
+    rows, seeds = read_table(table) if table.exists() else ([], [])
     if args.seed in seeds:
         sys.exit(f"seed {args.seed} was drawn before; a new draw needs a new seed")
     taken = {(r["file"], r["line"]) for r in rows}
-    pick_test = test_for_files(ROOT)
+    pick_test = test_for_files(ROOT, block)
     wanted = {"control": args.control, "data": args.data}
 
     new_rows = []
@@ -325,7 +373,7 @@ def draw(args):
             if (file, number) in taken:
                 continue
             raw = (ROOT / file).read_text().splitlines()[int(number) - 1]
-            fault = mutate(raw, args.seed, entry)
+            fault = mutate(raw, args.seed, entry, block.operators)
             if not fault:
                 continue
             new_rows.append({"file": file, "line": number, "class": pool, "old": raw.strip(),
@@ -349,7 +397,7 @@ def draw(args):
 
     shuf_version = subprocess.run(["shuf", "--version"], capture_output=True,
                                   text=True).stdout.splitlines()[0]
-    with open(TABLE, "a") as out:
+    with open(table, "a") as out:
         if not rows:
             out.write("\n".join(TABLE_NOTE) + "\n")
         out.write(f"# draw {len(seeds) + 1}: seed {args.seed}, {args.control} control and "
@@ -358,14 +406,15 @@ def draw(args):
             out.write("\t".join(COLUMNS) + "\n")
         for row in new_rows:
             out.write("\t".join(row[c] for c in COLUMNS) + "\n")
-    print(f"{len(new_rows)} rows added to {TABLE.relative_to(ROOT)}")
+    print(f"{len(new_rows)} rows added to {table.relative_to(ROOT)}")
     return 0
 
 
-def assign():
-    read_table(TABLE)
-    pick_test = test_for_files(ROOT)
-    lines = TABLE.read_text().splitlines()
+def assign(block):
+    table = block.table
+    read_table(table)
+    pick_test = test_for_files(ROOT, block)
+    lines = table.read_text().splitlines()
     changed = 0
     for index, raw in enumerate(lines):
         fields = raw.split("\t")
@@ -380,7 +429,7 @@ def assign():
             lines[index] = "\t".join(row[c] for c in COLUMNS)
             changed += 1
             print(f"{row['id']}  {row['file']}:{row['line']}  {test}")
-    TABLE.write_text("\n".join(lines) + "\n")
+    table.write_text("\n".join(lines) + "\n")
     print(f"{changed} pending rows given a test")
     return 0
 
@@ -389,6 +438,8 @@ def main():
     parser = argparse.ArgumentParser(
         description="Draw one-line RTL faults into the mutant table, or give pending rows "
                     "the test that now covers their file.")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default=DEFAULT_BLOCK,
+                        help="units and table of this block")
     parser.add_argument("--seed", help="seed of the random source given to shuf")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
@@ -399,12 +450,12 @@ def main():
     args = parser.parse_args()
 
     if args.pools:
-        for pool, entries in candidate_lines(ROOT).items():
+        for pool, entries in candidate_lines(ROOT, BLOCKS[args.block]).items():
             for entry in entries:
                 print(pool, entry)
         return 0
     if args.assign:
-        return assign()
+        return assign(BLOCKS[args.block])
     if not args.seed:
         parser.error("a draw needs --seed")
     return draw(args)

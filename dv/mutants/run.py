@@ -190,11 +190,13 @@ def main():
         description="Apply each one-line fault of the mutant table to a copy of the tree and "
                     "run the test named in its row.")
     parser.add_argument("--build", required=True, help="folder for the copies, outside the tree or in its build folder")
-    parser.add_argument("--table", default=str(draw.TABLE))
+    parser.add_argument("--block", choices=sorted(draw.BLOCKS), default=draw.DEFAULT_BLOCK,
+                        help="block whose table is run")
+    parser.add_argument("--table", help="table to run, by default the block's own")
     parser.add_argument("--jobs", "-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one run, s")
     parser.add_argument("--unit", action="append", default=[],
-                        help="only rows whose file is rtl/hlsc_UNIT*.sv")
+                        help="only rows whose unit file starts with the block's prefix and UNIT")
     parser.add_argument("--id", action="append", default=[], help="only these rows")
     parser.add_argument("--verilator", action="store_true",
                         help="also run the Verilator leg of each test")
@@ -207,11 +209,12 @@ def main():
         parser.error("the build folder must lie outside the tree or in its build folder")
     build.mkdir(parents=True, exist_ok=True)
 
-    table, _ = draw.read_table(pathlib.Path(args.table))
+    block = draw.BLOCKS[args.block]
+    table, _ = draw.read_table(pathlib.Path(args.table) if args.table else block.table)
     rows = table
     if args.unit:
-        rows = [r for r in rows
-                if any(pathlib.Path(r["file"]).name.startswith(f"hlsc_{u}") for u in args.unit)]
+        rows = [r for r in rows if any(pathlib.Path(r["file"]).name.startswith(block.prefix + u)
+                                       for u in args.unit)]
     if args.id:
         rows = [r for r in rows if r["id"] in args.id]
     if not rows:
