@@ -17,13 +17,32 @@ from jobslots import Slots  # noqa: E402
 from run_tests import COVERAGE_FILE, RESULTS, read_list, verilator_build  # noqa: E402
 
 HERE = ROOT / "dv" / "coverage"
-RTL_FILE = re.compile(r"rtl/hlsc_\w+\.sv")
 ARM_KINDS = {"if", "elsif", "else", "case"}
 MIN_PERCENT = 90.0
 
-# The shipped top is built once more and run without stimulus. Its points enter the merge with
-# their counts cleared, so units that no test reaches yet still count against the totals.
-CENSUS = ("rtl/hlsc.f", "hlsc_top")
+
+# BLOCKS
+# Each block has its own RTL, test plan and exclusions. Its shipped top is built once more and
+# run without stimulus. Its points enter the merge with their counts cleared, so units that no
+# test reaches yet still count against the totals. A block that names testbench file lists
+# takes only the tests built from them. The subsystem takes every Verilator test, so its
+# figures and verdict stay as they were.
+class Block:
+    def __init__(self, census, rtl_file, folder, filelists=None):
+        self.census = census
+        self.rtl_file = re.compile(rtl_file)
+        self.exclusions = folder / "exclusions.txt"
+        self.cover_points = folder / "cover_points.txt"
+        self.filelists = filelists
+
+
+BLOCKS = {
+    "hlsc": Block(("rtl/hlsc.f", "hlsc_top"), r"rtl/hlsc_\w+\.sv", HERE),
+    "lbist": Block(("rtl/lbist/hlsc_lbist.f", "hlsc_lbist_top"),
+                   r"rtl/lbist/(hlsc_lbist_\w+|hlsc_clk_gate)\.sv",
+                   ROOT / "dv" / "lbist" / "coverage", {"dv/lbist/tb.f"}),
+}
+BLOCK = BLOCKS["hlsc"]
 
 
 # COVERAGE DATABASE
@@ -51,7 +70,7 @@ def write_points(path, points):
 def by_source(points):
     merged = {}
     for fields, count in points:
-        if not RTL_FILE.fullmatch(fields.get("f", "")):
+        if not BLOCK.rtl_file.fullmatch(fields.get("f", "")):
             continue
         fields = dict(fields)
         fields["page"] = fields.get("page", "").split("__")[0]
@@ -91,7 +110,8 @@ def read_exclusions(path, errors):
             continue
         where = f"{path.name}:{number}"
         match = re.fullmatch(r'(\S+)\s+(\d+)(?:-(\d+))?\s+"([^"]+)"\s+(\S.*)', line)
-        if not match or not RTL_FILE.fullmatch(match[1]) or not (ROOT / match[1]).is_file():
+        if (not match or not BLOCK.rtl_file.fullmatch(match[1])
+                or not (ROOT / match[1]).is_file()):
             errors.append(f"{where}: an exclusion needs an RTL file, a line range, "
                           "the text of its first line and a reason")
             continue
@@ -131,10 +151,12 @@ def read_names(path):
 # RUNS
 # The runs are those of the regression's Verilator leg built with coverage, either a run of
 # the regression made here or one that the caller made before (--from).
-def regress(build_root, args):
+def regress(build_root, tests, args):
     cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--build", str(build_root),
            "--jobs", str(args.jobs), "--timeout", str(args.timeout), "--list", args.list,
-           "--sim", "verilator", "--coverage", "--build-also", ":".join(CENSUS)]
+           "--sim", "verilator", "--coverage", "--build-also", ":".join(BLOCK.census)]
+    if BLOCK.filelists is not None:
+        cmd += ["--only"] + [t.name for t in tests]
     subprocess.call(cmd, cwd=ROOT)
 
 
@@ -196,11 +218,11 @@ def run(name, binary, arguments, work, timeout):
 def census(runs_root, build_root, args, errors):
     slots = Slots(args.jobs)
     try:
-        ok, binary, log = verilator_build(runs_root, CENSUS[0], CENSUS[1], args.jobs, True, slots)
+        ok, binary, log = verilator_build(runs_root, *BLOCK.census, args.jobs, True, slots)
     finally:
         slots.close()
     if not ok:
-        errors.append(f"build of {CENSUS[1]} ({CENSUS[0]}) failed, see {log}")
+        errors.append(f"build of {BLOCK.census[1]} ({BLOCK.census[0]}) failed, see {log}")
         return None
     _, dat = run("census", binary, [], build_root / "census", args.timeout)
     if not dat.exists():
@@ -322,26 +344,32 @@ def report(figures, cover_counts, names, exclusions, excluded, errors):
 
 
 def main():
+    global BLOCK
     parser = argparse.ArgumentParser()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="hlsc",
+                        help="the RTL, test plan and exclusions to measure")
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--exclusions", default=str(HERE / "exclusions.txt"))
-    parser.add_argument("--cover-points", default=str(HERE / "cover_points.txt"))
+    parser.add_argument("--exclusions", default="")
+    parser.add_argument("--cover-points", default="")
     parser.add_argument("--from", dest="runs", default="",
                         help="the build folder of a regression run with --coverage, whose runs "
                              "are merged instead of running the regression here")
     args = parser.parse_args()
+    BLOCK = BLOCKS[args.block]
 
     start = time.time()
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     errors = []
-    exclusions = read_exclusions(pathlib.Path(args.exclusions), errors)
-    names = read_names(pathlib.Path(args.cover_points))
+    exclusions = read_exclusions(pathlib.Path(args.exclusions or BLOCK.exclusions), errors)
+    names = read_names(pathlib.Path(args.cover_points or BLOCK.cover_points))
 
     tests = read_list(pathlib.Path(args.list))
+    if BLOCK.filelists is not None:
+        tests = [t for t in tests if t.filelist in BLOCK.filelists]
     skipped = [t.name for t in tests if "verilator" not in t.sims]
     tests = [t for t in tests if "verilator" in t.sims]
     if skipped:
@@ -355,7 +383,7 @@ def main():
         runs_root = pathlib.Path(args.runs).resolve()
     else:
         runs_root = build_root
-        regress(build_root, args)
+        regress(build_root, tests, args)
     results = collect(tests, runs_root, errors)
     census_dat = census(runs_root, build_root, args, errors)
     merged = build_root / "merged.dat"

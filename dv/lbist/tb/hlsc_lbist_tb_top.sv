@@ -7,13 +7,14 @@ module hlsc_lbist_tb_top;
 
   // GEOMETRY AND RESET PROFILE
   // The block keeps its default parameters but for the key-on signature and mask, so these
-  // copies are the defaults of the specification, not taken from the block.
+  // copies are the defaults of the specification, not taken from the block. CUT_RST_CYCLES
+  // is passed down, so that one entry can run the exit sequence at its upper limit.
   localparam int CHAINS = 64;
   localparam int CHAIN_LEN = 128;
   localparam int CHANNELS = 4;
   localparam int PRPG_W = 32;
   localparam int MISR_W = 32;
-  localparam int CUT_RST_CYCLES = 16;
+  parameter int CUT_RST_CYCLES = 16;
   localparam int SE_SETTLE_MIN = 1;
   localparam logic [31:0] KEYON_SEED = 32'h2545_F491;
   localparam int KEYON_PATTERNS = 4096;
@@ -104,6 +105,7 @@ module hlsc_lbist_tb_top;
 
   // BLOCK
   hlsc_lbist_top #(
+      .CUT_RST_CYCLES  (CUT_RST_CYCLES),
       .KEYON_EXPECT    (TB_KEYON_EXPECT),
       .KEYON_CHAIN_MASK(TB_KEYON_MASK)
   ) u_dut (
@@ -185,6 +187,43 @@ module hlsc_lbist_tb_top;
       .ate_capture(ate_capture),
       .ate_si     (ate_si),
       .ate_so     (ate_so)
+  );
+
+  // TEST PLAN COVER POINTS
+  hlsc_lbist_tb_cover #(
+      .CHAINS              (CHAINS),
+      .CHAIN_LEN           (CHAIN_LEN),
+      .CHANNELS            (CHANNELS),
+      .PRPG_W              (PRPG_W),
+      .CUT_RST_CYCLES      (CUT_RST_CYCLES),
+      .SE_SETTLE_MIN       (SE_SETTLE_MIN),
+      .KEYON_SEED          (KEYON_SEED),
+      .KEYON_PATTERNS      (KEYON_PATTERNS),
+      .KEYON_SHIFT_DIV     (KEYON_SHIFT_DIV),
+      .KEYON_SE_SETTLE     (KEYON_SE_SETTLE),
+      .KEYON_CAPTURE_PULSES(KEYON_CAPTURE_PULSES),
+      .KEYON_CHAIN_MASK    (TB_KEYON_MASK)
+  ) u_cover (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .keyon_en    (keyon_en),
+      .apb_psel    (apb_psel),
+      .apb_penable (apb_penable),
+      .apb_pwrite  (apb_pwrite),
+      .apb_paddr   (apb_paddr),
+      .apb_pwdata  (apb_pwdata),
+      .apb_pstrb   (apb_pstrb),
+      .apb_prdata  (apb_prdata),
+      .apb_pready  (apb_pready),
+      .apb_pslverr (apb_pslverr),
+      .lbist_done  (lbist_done),
+      .lbist_result(lbist_result),
+      .ate_mode    (ate_mode),
+      .ate_bypass  (ate_bypass),
+      .ate_se      (ate_se),
+      .cut_clk     (cut_clk),
+      .cut_se      (cut_se),
+      .cut_so      (cut_so)
   );
 
   // CHECKS
@@ -413,6 +452,7 @@ module hlsc_lbist_tb_top;
   // TESTS
   `include "hlsc_lbist_tb_tests.svh"
   `include "hlsc_lbist_tb_tests_b.svh"
+  `include "hlsc_lbist_tb_tests_mut.svh"
 
   initial begin
     bit known;
@@ -429,6 +469,7 @@ module hlsc_lbist_tb_top;
 
     run_tests_a(test_name, known);
     if (!known) run_tests_b(test_name, known);
+    if (!known) run_tests_mut(test_name, known);
     if (!known) $fatal(1, "TEST FAILED: no test named '%s'", test_name);
 
     // Let the monitor process the last cycles
