@@ -20,7 +20,8 @@ SLANG_LINT     := slang --top hlsc_top -Wextra --error-limit=50
 # regression's summary is repeated at the end.
 ci:
 	$(MAKE) -j$(JOBS) --output-sync=target formal ci-test mutants lint-rtl lint-asap7 lint-chk \
-	  elab-rtl elab-asap7 ci-coverage lint-lbist elab-lbist model-lbist
+	  elab-rtl elab-asap7 ci-coverage lint-lbist elab-lbist model-lbist formal-lbist \
+	  mutants-lbist ci-coverage-lbist
 	@cat $(BUILD)/test/summary.txt
 
 ci-test:
@@ -271,3 +272,30 @@ gls-lbist:
 	  $(LBIST_SDC) $(foreach param,$(LBIST_GLS_PARAMS),"$(param)") > $(LBIST_GLS)/synth.log 2>&1 \
 	  || { tail -n 40 $(LBIST_GLS)/synth.log; exit 1; }
 	bash dv/lbist/gate/run.sh $(LBIST_GLS)/runs $(LBIST_GLS)/synth/$(LBIST_TOP).v
+
+# MUTANTS OF THE LOGIC BIST
+.PHONY: mutants-lbist
+
+# Rows marked equivalent are proved again after the run.
+mutants-lbist:
+	python3 dv/mutants/run.py --block lbist --build $(abspath $(BUILD))/mutants-lbist --jobs $(JOBS)
+	python3 dv/mutants/equiv.py --block lbist --build $(abspath $(BUILD))/mutants-lbist/equiv
+
+# FORMAL PROOFS OF THE LOGIC BIST AT A SMALL SIZE
+# All tasks at once unless FORMAL_JOBS limits them
+.PHONY: formal-lbist
+
+formal-lbist:
+	bash formal/lbist/run.sh $(abspath $(BUILD))/formal-lbist $(FORMAL_JOBS)
+
+# LOGIC BIST COVERAGE
+# Same measure as coverage, on the logic BIST's RTL, tests and test plan alone
+.PHONY: coverage-lbist ci-coverage-lbist
+
+coverage-lbist:
+	python3 dv/coverage/run.py --block lbist --build $(abspath $(BUILD))/coverage-lbist \
+	  --jobs $(JOBS)
+
+ci-coverage-lbist: ci-test
+	python3 dv/coverage/run.py --block lbist --build $(abspath $(BUILD))/coverage-lbist \
+	  --jobs $(JOBS) --from $(abspath $(BUILD))/test
