@@ -43,6 +43,7 @@ module hlsc_tb_core_monitor
   longint unsigned  halts = 0;
   int unsigned      halt_cycles = 0;
   int unsigned      halt_refused = 0;  // valid R beats refused in this halt
+  int unsigned      fenced_refused = 0;  // consecutive valid R beats refused while fenced
   int unsigned      fresh_stores = 0;  // stores retired in this cycle
   bit               was_halted = 0;
   bit               loaded = 0;
@@ -130,6 +131,7 @@ module hlsc_tb_core_monitor
     writes_done    = 0;
     halt_cycles    = 0;
     halt_refused   = 0;
+    fenced_refused = 0;
     was_halted     = 1'b0;
     loaded         = 1'b0;
     ar_waiting     = 1'b0;
@@ -407,6 +409,23 @@ module hlsc_tb_core_monitor
         loaded = 1'b0;
         compare_state("after resume");
       end
+      if (halt_timed && !model.knobs.ignore_halt && bus.halt_req && !bus.halted &&
+          halt_cycles >= HALTED_LIMIT + halt_refused)
+        tb_error($sformatf("%s: not halted %0d cycles after the halt request, %0d beats refused",
+                           NAME, halt_cycles, halt_refused));
+
+      // Outside a halt a core whose fence admits none of its next records still takes its
+      // read data, because a split-mode resync drain waits for the last beat.
+      if (!bus.halt_req && bus.fence_en && !seq_at_or_before(next_seq, bus.fence_seq) &&
+          bus.m_rvalid && !bus.m_rready) begin
+        fenced_refused++;
+        if (fenced_refused == FENCED_REFUSE_LIMIT + 1)
+          tb_error($sformatf("%s: RREADY low against a valid beat for %0d cycles with the fence at %h",
+                             NAME, fenced_refused, bus.fence_seq));
+      end else begin
+        fenced_refused = 0;
+      end
+
       if (!bus.halt_req) halt_refused = 0;
       else if (bus.m_rvalid && !bus.m_rready) begin
         halt_refused++;

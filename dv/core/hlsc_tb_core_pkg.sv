@@ -9,6 +9,12 @@ package hlsc_tb_core_pkg;
   localparam int unsigned READS_LIMIT    = 8;   // reads accepted and not yet retired
   localparam int unsigned READS_AHEAD_LIMIT = 32;  // a load's record past the last retired one
   localparam int unsigned HALT_REFUSE_LIMIT = 32;  // valid R beats refused over one halt
+  localparam int unsigned HALTED_LIMIT = 16;  // halt request to halted, plus one per refused beat
+  localparam int unsigned FENCED_REFUSE_LIMIT = 16;  // consecutive refused beats while fenced
+
+  // A harness that does not answer a halt as the subsystem does clears this, and the core
+  // monitor then does not time the halt.
+  bit halt_timed = 1'b1;
 
   // PINS SEEN BY THE MODEL
   typedef struct packed {
@@ -205,7 +211,9 @@ package hlsc_tb_core_pkg;
     local bit                halted;
     local bit                loaded;
     local int unsigned       halt_lag;
+    local int unsigned       halt_age;       // cycles since the halt request rose
     local int unsigned       halt_refused;   // valid R beats refused in this halt
+    local int unsigned       fenced_refused; // valid R beats refused in a row while fenced
     local int unsigned       refused_peak;   // the most over any halt since reset
 
     // Open reads in program order, the oldest at the current boundary
@@ -461,7 +469,9 @@ package hlsc_tb_core_pkg;
       halted       = 1'b0;
       loaded       = 1'b0;
       halt_lag     = 0;
+      halt_age     = 0;
       halt_refused = 0;
+      fenced_refused = 0;
       refused_peak = 0;
       reads.delete();
       last_read    = '0;
@@ -586,12 +596,22 @@ package hlsc_tb_core_pkg;
       return out;
     endfunction
 
-    // RREADY follows its knob, except that a halt refuses no more valid beats than the
-    // core contract allows
+    // RREADY follows its knob, except that a halt, or a fence that admits none of the next
+    // records, refuses no more valid beats than the core contract allows
     local function void drive_rready(hlsc_tb_core_in_t pins);
       out.rready = rng.chance(knobs.rready_pct);
       if (!pins.halt_req) begin
         halt_refused = 0;
+        if (!pins.fence_en || seq_at_or_before(iss.st.next_seq, pins.fence_seq) || !pins.rvalid) begin
+          fenced_refused = 0;
+        end else if (fenced_refused >= FENCED_REFUSE_LIMIT) begin
+          out.rready     = 1'b1;
+          fenced_refused = 0;
+        end else if (!out.rready) begin
+          fenced_refused++;
+        end else begin
+          fenced_refused = 0;
+        end
         return;
       end
       if (halt_refused >= HALT_REFUSE_LIMIT) out.rready = 1'b1;
@@ -629,8 +649,11 @@ package hlsc_tb_core_pkg;
         sleeping = 1'b0;
         if (!halt_seen) begin
           halt_seen = 1'b1;
+          halt_age  = 0;
           halt_lag  = rng.range(knobs.halt_lag_min, knobs.halt_lag_max < HALT_LAG_LIMIT ?
                                                     knobs.halt_lag_max : HALT_LAG_LIMIT);
+        end else begin
+          halt_age++;
         end
         if (!halting) begin
           if (halt_lag == 0) halting = 1'b1;
@@ -751,6 +774,12 @@ package hlsc_tb_core_pkg;
       end
 
       access = iss.next_access();
+
+      // Late in a halt lag no store or read starts that could not finish in time to halt
+      if (pins.halt_req && access.kind inside {ACC_LOAD, ACC_STORE} &&
+          halt_age + store_queue.size() + 4 >= HALTED_LIMIT)
+        return RET_WAIT;
+
       if (access.kind == ACC_LOAD) begin
         if (store_queue.size() != 0) return write_held(pins) ? RET_PORT : RET_WAIT;
         start_read(access, iss.st.next_seq);

@@ -796,6 +796,9 @@ module hlsc_tb_core_selftest;
     endcase
     rng          = new(seed);
 
+    // The harness answers halt-time reads from its memory, whose latency is random
+    halt_timed = 1'b0;
+
     build_program();
     configure();
     $display("selftest: program %s, seed %0d, %0d words", program_name, seed, prog.words.size());
