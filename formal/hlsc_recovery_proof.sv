@@ -32,7 +32,7 @@ module hlsc_recovery_proof
     input logic                  trail_halted
 );
 
-  localparam int unsigned DECIDE_BOUND = 3;  // fault to both halt requests
+  localparam int unsigned DECIDE_BOUND = 2;  // fault to both halt requests
   localparam int unsigned FLUSH_BOUND = 3;  // both halted to the first load cycle
   localparam int unsigned LOAD_CYCLES = 21;
   localparam int unsigned RELEASE_CYCLES = 2;  // halt request low to halted low
@@ -264,23 +264,29 @@ module hlsc_recovery_proof
     fwd_write_open_q2 <= fwd_write_open_q;
   end
 
+  // A rollback request in the cycle a resync halt rises takes the halt over, and STATUS shows
+  // the rollback from that cycle. The halt is a resync halt by the sequencer's own flag.
   always_ff @(posedge clk) begin
-    if (started_q && rst_n && mode == MODE_SPLIT && ctl.rs_active && lead_halt_req && !rise_q) begin
+    if (started_q && rst_n && mode == MODE_SPLIT && dut.rs_active_q && lead_halt_req &&
+        !rise_q) begin
       p_split_halt_no_read : assert (!fwd_open_q);
       p_split_halt_no_write : assert (!fwd_write_open_q);
+    end
+    if (started_q && rst_n && owes && dut.rs_active_q && lead_halt_req && !rise_q) begin
+      p_takeover_status : assert (ctl.rb_active && !ctl.rs_active);
     end
   end
 
   // TRAFFIC
   always_ff @(posedge clk) begin
     if (started_q && rst_n && !owed_q && owes) begin
-      c_resync_halt_taken : cover (ctl.rs_active && lead_halt_req && !rise_q);
+      c_resync_halt_taken : cover (ctl.rb_active && lead_halt_req && !rise_q);
     end
     if (started_q && rst_n && mode == MODE_SPLIT && ctl.rs_active && lead_halt_req && !rise_q) begin
       c_split_halt_after_write : cover (fwd_write_open_q2 && !fwd_open_q);
     end
     if (started_q && rst_n && watching_q) begin
-      c_resumed_late : cover (since_q == age_t'(TOTAL_BOUND - 1) && !lead_halt_req);
+      c_resumed_late : cover (since_q == age_t'(TOTAL_BOUND) && rise_q && !lead_halt_req);
       c_halted_late : cover (&halted && !both_seen_q && halt_age_q == age_t'(HALT_BOUND));
     end
     if (started_q && rst_n) begin

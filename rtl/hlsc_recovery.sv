@@ -49,8 +49,8 @@ module hlsc_recovery
 
   state_e                  state_q;
   state_e                  state_next;
-  logic                    resync_q;  // the running sequence is a resync
-  logic                    resync_next;
+  logic                    resync_run_q;  // the running sequence is a resync
+  logic                    resync_run_next;
   logic                    pending_q;  // rollback decided while the cores were still halted
   logic   [LOAD_CNT_W-1:0] load_q;
   logic   [HALT_CNT_W-1:0] halt_cnt_q;
@@ -84,7 +84,7 @@ module hlsc_recovery
   assign none_halted = !lead_halted && !trail_halted;
   assign lockstep = cfg.cfg.mode != MODE_SPLIT;
   assign rollback_req = fm.rollback || pending_q;
-  assign rs_take = state_q == ST_HALT && resync_q && fm.rollback;
+  assign rs_take = state_q == ST_HALT && resync_run_q && fm.rollback;
 
   // The store-buffer flags count stores from the records leaving the lead trace_in, so a
   // store retired in the last cycle is only seen once its record has left
@@ -109,20 +109,20 @@ module hlsc_recovery
 
   // SEQUENCER
   always_comb begin
-    state_next  = state_q;
-    resync_next = resync_q;
+    state_next      = state_q;
+    resync_run_next = resync_run_q;
     case (state_q)
       ST_IDLE: begin
         if (fm.safe) begin
           if (none_halted) state_next = ST_SAFE;
         end else if (rollback_req) begin
           if (none_halted) begin
-            state_next  = ST_HALT;
-            resync_next = 1'b0;
+            state_next      = ST_HALT;
+            resync_run_next = 1'b0;
           end
         end else if (ctl.resync_req) begin
-          state_next  = ST_QUIET;
-          resync_next = 1'b1;
+          state_next      = ST_QUIET;
+          resync_run_next = 1'b1;
         end
       end
       ST_QUIET, ST_DRAIN: begin
@@ -130,8 +130,8 @@ module hlsc_recovery
           if (none_halted) state_next = ST_SAFE;
         end else if (rollback_req) begin
           if (none_halted) begin
-            state_next  = ST_HALT;
-            resync_next = 1'b0;
+            state_next      = ST_HALT;
+            resync_run_next = 1'b0;
           end
         end else if (state_q == ST_QUIET) begin
           if (reads_retired) state_next = ST_DRAIN;
@@ -141,7 +141,7 @@ module hlsc_recovery
       end
       ST_HALT: begin
         // A fault in the last drain cycle is decided in the first cycle of the resync halt
-        if (rs_take) resync_next = 1'b0;
+        if (rs_take) resync_run_next = 1'b0;
         if (fm.safe) state_next = ST_SAFE;
         else if (both_halted && !timed_out_q) state_next = ST_FLUSH;
       end
@@ -154,7 +154,7 @@ module hlsc_recovery
       end
       ST_RESUME: begin
         if (fm.safe) state_next = ST_SAFE;
-        else state_next = resync_q ? ST_IDLE : ST_REPLAY;
+        else state_next = resync_run_q ? ST_IDLE : ST_REPLAY;
       end
       ST_REPLAY: begin
         // A new fault in the replay starts a new rollback, the flush rewinds every log
@@ -162,8 +162,8 @@ module hlsc_recovery
           if (none_halted) state_next = ST_SAFE;
         end else if (rollback_req) begin
           if (none_halted) begin
-            state_next  = ST_HALT;
-            resync_next = 1'b0;
+            state_next      = ST_HALT;
+            resync_run_next = 1'b0;
           end
         end else if (replay_early || replay_done) begin
           state_next = ST_END;
@@ -173,7 +173,7 @@ module hlsc_recovery
         if (fm.safe) state_next = none_halted ? ST_SAFE : ST_IDLE;
         else if (rollback_req && none_halted) state_next = ST_HALT;
         else state_next = ST_IDLE;
-        resync_next = 1'b0;
+        resync_run_next = 1'b0;
       end
       default: state_next = ST_SAFE;
     endcase
@@ -247,7 +247,7 @@ module hlsc_recovery
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= ST_IDLE;
-      resync_q       <= 1'b0;
+      resync_run_q   <= 1'b0;
       pending_q      <= 1'b0;
       load_q         <= '0;
       halt_cnt_q     <= '0;
@@ -282,11 +282,11 @@ module hlsc_recovery
       fault_valid_q  <= 1'b0;
       fault_src_q    <= FSRC_HALTTO;
     end else begin
-      state_q  <= state_next;
-      resync_q <= resync_next;
+      state_q      <= state_next;
+      resync_run_q <= resync_run_next;
 
       // A rollback that must wait for the cores to drop halted is kept until it starts
-      if ((state_next == ST_HALT && !resync_next) || state_next == ST_SAFE) pending_q <= 1'b0;
+      if ((state_next == ST_HALT && !resync_run_next) || state_next == ST_SAFE) pending_q <= 1'b0;
       else if (fm.rollback && !busy_q && !fm.safe) pending_q <= 1'b1;
 
       if (state_q != ST_LOAD) load_q <= '0;
@@ -336,8 +336,9 @@ module hlsc_recovery
 
       // Commands to the units
       busy_q <= state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME};
-      discard_q    <= (!resync_next && state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME}) ||
-                      state_next == ST_SAFE;
+      discard_q <= (!resync_run_next &&
+                    state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME}) ||
+                   state_next == ST_SAFE;
       drain_q <= state_next inside {ST_QUIET, ST_DRAIN};
       flush_q <= state_next == ST_FLUSH && state_q != ST_FLUSH || safe_flush;
       seq_load_q <= state_q == ST_FLUSH && state_next == ST_LOAD;
@@ -347,9 +348,9 @@ module hlsc_recovery
       safe_q <= state_next == ST_SAFE;
 
       // Status
-      resync_ack_q <= state_next == ST_RESUME && resync_q;
-      rb_active_q <= !resync_next && state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME};
-      rs_active_q  <= resync_next && state_next inside {ST_QUIET, ST_DRAIN, ST_HALT, ST_FLUSH,
+      resync_ack_q <= state_next == ST_RESUME && resync_run_q;
+      rb_active_q <= !resync_run_next && state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME};
+      rs_active_q  <= resync_run_next && state_next inside {ST_QUIET, ST_DRAIN, ST_HALT, ST_FLUSH,
                                                          ST_LOAD, ST_RESUME};
       rb_done_q <= state_q == ST_RESUME && state_next == ST_REPLAY;
       if (state_q == ST_RESUME && state_next == ST_REPLAY) rb_cycles_q <= rb_count_q + 1'b1;
@@ -387,8 +388,9 @@ module hlsc_recovery
   assign rcv.safe_entered = fm.safe;
 
   assign ctl.resync_ack  = resync_ack_q;
-  assign ctl.rb_active   = rb_active_q;
-  assign ctl.rs_active   = rs_active_q;
+  // A resync halt taken over by a rollback shows as the rollback's from its first cycle
+  assign ctl.rb_active   = rb_active_q || rs_take;
+  assign ctl.rs_active   = rs_active_q && !rs_take;
   assign ctl.rb_done     = rb_done_q;
   assign ctl.rb_cycles   = rb_cycles_q;
   assign ctl.fence_stall = lead_fence_en && !halt_req_q && fence_seq_q == lead_rec.last_seq;

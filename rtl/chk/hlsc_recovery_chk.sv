@@ -35,6 +35,8 @@ module hlsc_recovery_chk
     input logic                                  resync_ack,
     input logic                                  rb_active,
     input logic                                  rs_active,
+    input logic                                  status_rb,
+    input logic                                  status_rs,
     input logic                                  rb_done,
     input logic        [     15:0]               rb_cycles,
     input logic                                  fault_valid,
@@ -286,6 +288,18 @@ module hlsc_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       fm_rollback && rs_active && $rose(lead_halt_req) |=> rb_active && !rs_active && discard &&
       lead_halt_req);
+
+  // STATUS shows a resync halt taken over by a rollback as the rollback's from its rise
+  a_status_takeover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fm_rollback && rs_active && $rose(lead_halt_req) |-> status_rb && !status_rs);
+
+  a_status_rollback_in_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) status_rb |-> lead_halt_req && !status_rs);
+
+  a_status_follows_registers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fm_rollback && lead_halt_req) |-> status_rb == rb_active && status_rs == rs_active);
 
   // Split mode: no trailing read is presented or forwarded and open as a resync halt starts
   a_resync_halt_no_forwarded_read :

@@ -17,7 +17,7 @@ module hlsc_recovery_proof_chk
     input logic [1:0][SL_IDX_W-1:0] trail_sl_idx
 );
 
-  localparam int unsigned DECIDE_BOUND = 3;  // fault to both halt requests
+  localparam int unsigned DECIDE_BOUND = 2;  // fault to both halt requests
   localparam int unsigned HALT_BOUND = 16;  // halt request to halted, of both cores
   localparam int unsigned FLUSH_BOUND = 3;  // both halted to the first load cycle
   localparam int unsigned LOAD_CYCLES = 21;

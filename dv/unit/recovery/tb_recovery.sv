@@ -1,4 +1,4 @@
-// Unit testbench of the fault manager and the recovery sequencer around the end of a resync drain.
+// Unit testbench of the fault manager, the recovery sequencer and the registers around the end of a resync drain.
 module tb_recovery;
   import hlsc_pkg::*;
 
@@ -6,6 +6,14 @@ module tb_recovery;
   localparam logic [ADDR_W-1:0] WRONG_ADDR = 32'h2000_0444;  // the trailing core's wrong read
   localparam int unsigned CORE_HALT_CYCLES = 5;  // halt request to halted, within the contract
   localparam int unsigned ROLLBACK_LIMIT = 150;
+  localparam logic [31:0] CTRL_RESYNC = 32'h10;
+  localparam logic [31:0] STATUS_ROLLBACK = 32'h08;
+  localparam logic [31:0] STATUS_RESYNC = 32'h10;
+  localparam logic [31:0] STATUS_BUSY = STATUS_ROLLBACK | STATUS_RESYNC;
+  localparam logic [31:0] STATUS_REPLAY = 32'h20;
+  localparam logic [31:0] IRQ_ROLLBACK = 32'(1) << IRQB_ROLLBACK;
+  localparam logic [31:0] IRQ_RESYNC = 32'(1) << IRQB_RESYNC;
+  localparam logic [31:0] IRQ_DONE = IRQ_ROLLBACK | IRQ_RESYNC;
 
   logic clk;
   logic rst_n;
@@ -27,6 +35,17 @@ module tb_recovery;
   hlsc_fault_if repl_fault ();
   hlsc_fault_if rcv_fault ();
   hlsc_werr_if werr ();
+  hlsc_verify_if verify ();
+
+  logic                  apb_psel;
+  logic                  apb_penable;
+  logic                  apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [31:0]           apb_pwdata;
+  logic [31:0]           apb_prdata;
+  logic                  apb_pready;
+  logic                  apb_pslverr;
+  logic                  fault_irq;
 
   logic lead_fence_en;
   logic [SEQ_W-1:0] lead_fence_seq;
@@ -79,6 +98,28 @@ module tb_recovery;
       .trail_sl_data (trail_sl_data)
   );
 
+  hlsc_regs u_regs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (4'b1111),
+      .apb_pprot  (3'b000),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .cfg        (cfg),
+      .fm         (fm),
+      .ctl        (ctl),
+      .verify     (verify),
+      .lead_rec   (lead_rec),
+      .werr       (werr),
+      .fault_irq  (fault_irq)
+  );
+
   // SURROUNDINGS
   // Everything retired is verified and written, so only the store buffer keeps the drain
   // open. The bench empties it to end the drain in a cycle of its choice.
@@ -86,20 +127,18 @@ module tb_recovery;
   logic fault_now;
 
   always_comb begin
-    cfg.cfg              = '0;
-    cfg.cfg.mode         = MODE_ROLLBACK;
-    cfg.cfg.mode_next    = MODE_ROLLBACK;
-    cfg.cfg.latency      = LAT_W'(64);
-    cfg.cfg.threshold    = '1;
     rcv.rp_miss_read     = 1'b0;
     rcv.rp_left_read     = 1'b0;
     rcv.rp_miss_evt      = 1'b0;
     rcv.rp_left_evt      = 1'b0;
     rcv.fwd_open         = 1'b0;
     rcv.fwd_write_open   = 1'b0;
-    fm.ff_clear          = 1'b0;
-    fm.leak_restart      = '0;
     ctl.port_reads       = '0;
+    ctl.port_stall       = 1'b0;
+    ctl.evt_valid        = 1'b0;
+    ctl.evt              = '0;
+    verify.valid         = '0;
+    verify.rec           = '0;
     fence.shim_full      = 1'b0;
     fence.sb_full        = 1'b0;
     fence.sb_empty       = sb_empty;
@@ -142,18 +181,6 @@ module tb_recovery;
 
   assign lead_halted  = lead_halt_req && halt_age >= CORE_HALT_CYCLES;
   assign trail_halted = lead_halted;
-
-  // The register file keeps the request until the acknowledge
-  logic resync_req;
-  logic resync_set;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) resync_req <= 1'b0;
-    else if (resync_set) resync_req <= 1'b1;
-    else if (ctl.resync_ack) resync_req <= 1'b0;
-  end
-
-  assign ctl.resync_req = resync_req;
 
   // RECORD OF THE RUN
   longint unsigned cycle;
@@ -205,18 +232,58 @@ module tb_recovery;
     repeat (count) @(posedge clk);
   endtask
 
+  // APB
+  // Called at a falling edge, so that the setup phase is the current cycle. A read returns the
+  // register as it stood in its setup phase.
+  task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata);
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = addr;
+    apb_pwdata  = wdata;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    #1;
+    rdata = apb_prdata;
+    if (apb_pslverr) fail($sformatf("APB error at %h", addr));
+    @(negedge clk);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    apb_access(1'b0, addr, '0, data);
+  endtask
+
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+    logic [31:0] ignored;
+    apb_access(1'b1, addr, data, ignored);
+  endtask
+
+  task automatic expect_reg(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] mask,
+                            input logic [31:0] expected, input string what);
+    logic [31:0] value;
+    reg_read(addr, value);
+    if ((value & mask) != expected)
+      fail($sformatf("%s: register %h reads %h, expected %h under mask %h", what, addr, value,
+                     expected, mask));
+  endtask
+
   // A resync whose drain ends when the store buffer empties. With offset 0 the fault reaches
   // the fault manager in the last drain cycle, with offset 1 one cycle earlier, and with no
-  // fault the resync runs alone.
+  // fault the resync runs alone. The register bits are read over APB around the halt.
   task automatic resync_run(input bit with_fault, input int unsigned offset);
     longint unsigned end_cycle;
     longint unsigned limit;
+    logic [31:0]     value;
+    int unsigned     status_reads;
     clear_record();
     @(negedge clk);
-    sb_empty   = 1'b0;
-    resync_set = 1'b1;
-    @(negedge clk);
-    resync_set = 1'b0;
+    reg_write(REG_IRQ_STATUS, 32'h1F);
+    sb_empty = 1'b0;
+    reg_write(REG_CTRL, CTRL_RESYNC | 32'(MODE_ROLLBACK));
     limit = cycle + 100;
     while (!rcv.drain && cycle < limit) @(negedge clk);
     if (!rcv.drain) fail("the resync drain did not start");
@@ -239,9 +306,11 @@ module tb_recovery;
     @(negedge clk);
     fault_now = 1'b0;
 
-    // The halt rises in the next cycle whatever the fault did
+    // The halt rises in the next cycle whatever the fault did, and STATUS read with its setup
+    // phase in that cycle already tells which halt it is
     if (!(lead_halt_req && trail_halt_req)) fail("no halt request after the drain");
-    @(negedge clk);
+    if (with_fault) expect_reg(REG_STATUS, STATUS_BUSY, STATUS_ROLLBACK, "first halt cycle");
+    else expect_reg(REG_STATUS, STATUS_BUSY, STATUS_RESYNC, "first halt cycle");
     if (with_fault) begin
       if (fm.bucket[FSRC_LOADADDR] != BUCKET_W'(1))
         fail($sformatf("load-address bucket %0d after the fault, expected 1",
@@ -255,10 +324,45 @@ module tb_recovery;
       fail("a resync without a fault became a rollback");
     end
 
+    // STATUS for the rest of the halt
+    status_reads = 0;
+    limit = cycle + 200;
+    while (lead_halt_req && cycle < limit) begin
+      reg_read(REG_STATUS, value);
+      status_reads++;
+      if ((value & STATUS_BUSY) != (with_fault ? STATUS_ROLLBACK : STATUS_RESYNC))
+        fail($sformatf("STATUS %h in the halt", value));
+    end
+    if (lead_halt_req) fail("the halt did not end");
+    if (status_reads < 10) fail($sformatf("only %0d STATUS reads in the halt", status_reads));
+
+    if (with_fault) begin
+      // The rollback has completed and the resync waits, kept in its drain until the bench
+      // lets it end
+      sb_empty = 1'b0;
+      @(negedge clk);
+      if (rb_dones != 1) fail($sformatf("%0d rollbacks completed at the fall", rb_dones));
+      expect_reg(REG_IRQ_STATUS, IRQ_DONE, IRQ_ROLLBACK, "after the rollback");
+      expect_reg(REG_CTRL, CTRL_RESYNC, CTRL_RESYNC, "after the rollback");
+      expect_reg(REG_STAT_ROLLBACK, '1, 32'd1, "after the rollback");
+      expect_reg(REG_STAT_RBTIME, '1, 32'(rb_done_at - (end_cycle - offset)), "after the rollback");
+      limit = cycle + 100;
+      do reg_read(REG_STATUS, value);
+      while (!value[4] && cycle < limit);
+      if ((value & (STATUS_BUSY | STATUS_REPLAY)) != STATUS_RESYNC)
+        fail($sformatf("STATUS %h once the resync drains again", value));
+      sb_empty = 1'b1;
+    end
+
     // A rollback, its replay and then the resync, or the resync alone
     limit = cycle + 400;
     while (resync_acks == 0 && cycle < limit) @(negedge clk);
     wait_cycles(4);
+    @(negedge clk);
+    expect_reg(REG_IRQ_STATUS, IRQ_DONE, with_fault ? IRQ_DONE : IRQ_RESYNC, "after the resync");
+    expect_reg(REG_CTRL, CTRL_RESYNC, '0, "after the resync");
+    expect_reg(REG_STATUS, STATUS_BUSY | STATUS_REPLAY, '0, "after the resync");
+    expect_reg(REG_STAT_ROLLBACK, '1, with_fault ? 32'd1 : 32'd0, "after the resync");
     if (resync_acks != 1) fail($sformatf("%0d resync acknowledges", resync_acks));
     if (with_fault) begin
       if (rollback_pulses != 1) fail($sformatf("%0d rollback requests", rollback_pulses));
@@ -281,10 +385,14 @@ module tb_recovery;
   initial begin
     int unsigned offset;
     if (!$value$plusargs("offset=%d", offset)) offset = 0;
-    rst_n      = 1'b0;
-    sb_empty   = 1'b0;
-    fault_now  = 1'b0;
-    resync_set = 1'b0;
+    rst_n       = 1'b0;
+    sb_empty    = 1'b0;
+    fault_now   = 1'b0;
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = '0;
+    apb_pwdata  = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
