@@ -547,6 +547,7 @@ static struct {
   int vseq_valid_at_stop;
   uint64_t verify_at_stop;
   int64_t max_lag;
+  int64_t halt_masked_lines;
   int64_t halt_reads[2][3];  /* reads accepted two, one and no cycles before a rollback halt */
 
   /* Trailing-core traffic through the master in split mode */
@@ -3331,6 +3332,16 @@ void hlsc_ref_end(int64_t cycle) {
     check_lead_outputs();
     if (!m.replay || lead_replay_event() == NULL) check_lead_fence();
   }
+
+  /* In lockstep the halt masks the lead's lines and NMI from the cycle after the rise */
+  if (lockstep() && m.halt_req[0] && m.prev_halt_req) {
+    uint32_t held = 0xFu;
+    for (int k = 0; k <= 4; k++) held &= m.irq_in_hist[(cycle - k + HIST) % HIST];
+    if (held != 0) m.halt_masked_lines++;
+    if (m.core_irq[0] || m.core_nmi[0])
+      error(REF_CAT_IRQ, "lead lines %02x NMI %d in a halt, expected masked", m.core_irq[0],
+            m.core_nmi[0]);
+  }
   if (!m.halt_req[0] &&
       ((m.fence_en[0] && m.fence_seq[0] == m.lead_last_now) || (m.l_arvalid && !m.l_arready) ||
        (m.l_awvalid && !m.l_awready) || (m.l_wvalid && !m.l_wready)))
@@ -3545,6 +3556,7 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_LAST_FAULT_SRC: return m.faults ? m.last_fault_src : -1;
   case REF_N_LAST_FAULT_MODE: return m.last_fault_mode;
   case REF_N_MAX_LAG: return m.max_lag;
+  case REF_N_HALT_MASKED_LINES: return m.halt_masked_lines;
   case REF_N_SB_USED: return sb_occupancy();
   case REF_N_SPLIT_READS: return m.sp.reads;
   case REF_N_SPLIT_READ_ANSWERS: return m.sp.read_answers;

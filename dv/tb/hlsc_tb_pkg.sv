@@ -137,7 +137,8 @@ package hlsc_tb_pkg;
     N_HALT_READS_BEFORE1,
     N_HALT_READS_AT,
     N_DISCARDED,
-    N_EVENT_PAIRS
+    N_EVENT_PAIRS,
+    N_HALT_MASKED_LINES
   } counter_e;
 
   // INTERRUPT STIMULUS

@@ -205,8 +205,10 @@
     return image;
   endfunction
 
-  // The trailing core retires every record L - 3 cycles after the lead, the
-  // largest lag that the cut-off allows at an interrupt event.
+  // The trailing core retires every record L - 2 cycles after the lead, the
+  // largest lag that the cut-off allows at the WFI of an interrupt event. The
+  // trap record then waits behind the wake record and meets its cut-off in the
+  // last allowed cycle.
   task automatic test_wake_trap_pairs(mode_e mode);
     hlsc_tb_irq_knobs irq;
     int unsigned      latency;
@@ -220,7 +222,7 @@
     lead_core.knobs.full_rate();
     lead_core.knobs.wake_delay = 1;
     trail_core.knobs.full_rate();
-    trail_core.pace_behind(lead_core, latency - 3);
+    trail_core.pace_behind(lead_core, latency - 2);
     start();
     resync(latency, mode);
     irq.lines           = 4'b0001;
@@ -236,13 +238,13 @@
     expect_that(model_count(N_EVENT_PAIRS) == turns,
                 $sformatf("%0d lead cycles logged two events, expected %0d",
                           model_count(N_EVENT_PAIRS), turns));
-    // The trap record waits one cycle behind the wake record, so it lags by L - 2
-    expect_that(model_count(N_MAX_LAG) >= latency - 2,
+    // The trap record waits one cycle behind the wake record, so it lags by L - 1
+    expect_that(model_count(N_MAX_LAG) == latency - 1,
                 $sformatf("the trailing core lagged at most %0d cycles, %0d expected",
-                          model_count(N_MAX_LAG), latency - 2));
+                          model_count(N_MAX_LAG), latency - 1));
     expect_no_fault();
-    notes.push_back($sformatf("%0d lead cycles logged a wake and an IRQ event",
-                              model_count(N_EVENT_PAIRS)));
+    notes.push_back($sformatf("%0d lead cycles logged a wake and an IRQ event, largest lag %0d",
+                              model_count(N_EVENT_PAIRS), model_count(N_MAX_LAG)));
     finish(1000);
   endtask
 

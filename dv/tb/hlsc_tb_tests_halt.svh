@@ -194,12 +194,16 @@
   // over each run of loads, and hold RREADY low from just before the fault, so
   // that each refuses as many valid beats in the halt as the contract allows.
   // The fault is a load-address fault from a flip of the trailing load base.
-  localparam int unsigned RREADY_BOUND_ROLLBACK = 75;  // 27 + 16 + HALT_REFUSE_LIMIT
+  // Interrupt line 0 is held high through the halt with mie clear, and the
+  // model checks that the halt masks it towards the lead.
+  localparam int unsigned RREADY_BOUND_ROLLBACK = 74;  // 26 + 16 + HALT_REFUSE_LIMIT, to the fall
 
   task automatic test_rollback_rready_bound();
-    longint unsigned start_cycle;
-    longint          total;
-    longint          halted_after;
+    hlsc_tb_irq_knobs irq;
+    longint unsigned  start_cycle;
+    longint           total;
+    longint           halted_after;
+    longint           masked;
     load_program(load_run_program(300));
     lead_core.knobs.full_rate();
     trail_core.knobs.full_rate();
@@ -219,17 +223,28 @@
     while (!(trail_core.state().pc == prog.addr_of("round") && trail_core.unanswered_reads() >= 2)
            && tb_cycle < start_cycle + 20000)
       cycles(1);
+    irq                 = get_irq_knobs();
+    irq.seed            = seed;
+    irq.lines           = 4'b0001;
+    irq.raise_per_mille = 1000;
+    irq.enable          = 1'b1;
     lead_core.knobs.rready_pct  = 0;
     trail_core.knobs.rready_pct = 0;
     trail_core.flip_register_bit(int'(S5), 5);
     wait_rollbacks(1, 20000);
     lead_core.knobs.rready_pct  = 100;
     trail_core.knobs.rready_pct = 100;
+    irq.enable                  = 1'b0;
     expect_first_fault(FSRC_LOADADDR);
 
     total        = model_count(N_RB_FALL) - model_count(N_RB_FAULT);
     halted_after = model_count(N_RB_HALTED) - model_count(N_RB_RISE);
+    masked       = model_count(N_HALT_MASKED_LINES);
+    expect_that(masked >= model_count(N_RB_FALL) - model_count(N_RB_RISE) - 6,
+                $sformatf("line 0 held high in %0d of the %0d halt cycles", masked,
+                          model_count(N_RB_FALL) - model_count(N_RB_RISE)));
     $display("MEASURE rollback_rready_bound_cycles %0d", total);
+    notes.push_back($sformatf("line 0 high in %0d halt cycles", masked));
     notes.push_back($sformatf("rollback %0d cycles, both halted %0d cycles after the request, %0d lead and %0d trailing beats refused in the halt, %0d lead and %0d trailing reads open at the fault",
                               total, halted_after, lead_core.refused_in_halt_peak(),
                               trail_core.refused_in_halt_peak(), model_count(N_RB_LEAD_READS),
@@ -239,7 +254,7 @@
                 $sformatf("the cores refused %0d and %0d beats in the halt, the bound is %0d",
                           lead_core.refused_in_halt_peak(), trail_core.refused_in_halt_peak(),
                           HALT_REFUSE_LIMIT));
-    expect_that(halted_after > 16 + 16,
+    expect_that(halted_after > 16 + 16 && halted_after <= 16 + HALT_REFUSE_LIMIT,
                 $sformatf("both cores halted %0d cycles after the request", halted_after));
     expect_that(total <= RREADY_BOUND_ROLLBACK && total <= 150,
                 $sformatf("the rollback took %0d cycles, the budget is %0d and the limit 150",
@@ -255,6 +270,95 @@
     finish(1000);
   endtask
 
+  // SPLIT-MODE RESYNC WITH FENCED TRAILING READS
+  // The trailing core reads ahead over its runs of loads and takes read data only
+  // when its fence holds it, for as long as the core contract allows. The resync
+  // into lockstep is asked while its reads wait at the port, so the trailing
+  // fence closes with reads open for records that it no longer admits. The
+  // drain ends once the core has taken their beats, and the halt follows.
+  task automatic test_split_resync_fenced_reads();
+    longint unsigned start_cycle;
+    longint unsigned access;
+    longint unsigned rise_cycle;
+    bit              closed;
+    bit              fenced;
+    int unsigned     open_at_close;
+    int unsigned     refused_run;
+    int unsigned     refused_peak;
+    int unsigned     waiting_at_rise;
+    logic [31:0]     ctrl;
+    load_program(load_run_program(1500));
+    lead_core.knobs.reads_max  = RUN_LOADS;
+    trail_core.knobs.reads_max = RUN_LOADS;
+    start();
+    wait_records(800, 20000);
+    resync(64, MODE_SPLIT);
+    wait_records(model_count(N_LEAD_RECORDS) + 1000, 40000);
+
+    // Trailing reads answered by the interconnect and left waiting at the port
+    mem.read_latency_min = 20;
+    mem.read_latency_max = 30;
+    trail_core.knobs.rready_pct = 0;
+    start_cycle = tb_cycle;
+    while (!(trail_core.unanswered_reads() >= 2 && hlsc_tb_top.trail_bus.m_rvalid === 1'b1) &&
+           tb_cycle < start_cycle + 5000)
+      cycles(1);
+    expect_that(trail_core.unanswered_reads() >= 2,
+                $sformatf("%0d trailing reads open before the resync", trail_core.unanswered_reads()));
+    reg_write(REG_LATENCY, 64);
+    reg_write(REG_CTRL, 32'h10 | MODE_ROLLBACK);
+    access = longint'(model_count(N_LAST_CTRL_AT));
+
+    // The trailing port from the closing of its fence to the halt
+    closed        = 1'b0;
+    open_at_close = 0;
+    refused_run   = 0;
+    refused_peak  = 0;
+    while (hlsc_tb_top.trail_bus.halt_req !== 1'b1 && !safe_state && tb_cycle < access + 5000) begin
+      @(negedge clk);
+      #1;
+      fenced = hlsc_tb_top.trail_bus.fence_en && hlsc_tb_top.trail_bus.fence_seq == trail_core.last_seq();
+      if (fenced && !closed) begin
+        closed        = 1'b1;
+        open_at_close = trail_core.unanswered_reads();
+      end
+      if (fenced && hlsc_tb_top.trail_bus.m_rvalid && !hlsc_tb_top.trail_bus.m_rready) refused_run++;
+      else refused_run = 0;
+      if (refused_run > refused_peak) refused_peak = refused_run;
+    end
+    rise_cycle      = tb_cycle;
+    waiting_at_rise = trail_core.unanswered_reads();
+    trail_core.knobs.rready_pct = 100;
+    do begin
+      cycles(16);
+      reg_read(REG_CTRL, ctrl);
+    end while (ctrl[4] && !safe_state && tb_cycle < access + 20000);
+    notes.push_back($sformatf("CTRL written in cycle %0d, halt request %0d, %0d trailing reads open at the fence closing, longest fenced refusal %0d cycles",
+                              access, rise_cycle, open_at_close, refused_peak));
+    expect_that(closed && open_at_close >= 1,
+                $sformatf("trailing fence closed %0b with %0d reads open", closed, open_at_close));
+    expect_that(refused_peak == FENCED_REFUSE_LIMIT,
+                $sformatf("the trailing core refused beats for at most %0d cycles while fenced, %0d expected",
+                          refused_peak, FENCED_REFUSE_LIMIT));
+    expect_that(waiting_at_rise == 0,
+                $sformatf("%0d trailing reads unanswered at the halt request", waiting_at_rise));
+    expect_that(!ctrl[4] && !safe_state && model_count(N_FAULTS) == 0,
+                $sformatf("resync pending %0b, safe state %0b, %0d faults", ctrl[4], safe_state,
+                          model_count(N_FAULTS)));
+    expect_that(model_count(N_MODE) == MODE_ROLLBACK,
+                $sformatf("mode %0d in force", model_count(N_MODE)));
+
+    // Lockstep again from the lead's state
+    default_interconnect();
+    default_cores();
+    cycles(2000);
+    drain(64);
+    read_status();
+    check_memory();
+    expect_no_fault();
+    finish(500);
+  endtask
+
   // DISPATCH
   task automatic run_halt_test(string name, output bit known);
     known = 1'b1;
@@ -262,6 +366,7 @@
       "test_split_resync_slow_read": fork test_split_resync_slow_read(); join
       "test_split_resync_slow_write": fork test_split_resync_slow_write(); join
       "test_rollback_rready_bound":  fork test_rollback_rready_bound(); join
+      "test_split_resync_fenced_reads": fork test_split_resync_fenced_reads(); join
       default:                       known = 1'b0;
     endcase
   endtask
