@@ -453,8 +453,9 @@ from one event to the next. The slack at S is L - 3 cycles, as the specification
 Two events logged in one lead cycle (a wake event at S and a trap at S + 1) take the
 trailing core three cycles. The WFI at S always retires in an earlier lead cycle than the
 pair, and the event hold takes the cycle after it, so a loop that logs such a pair in every
-iteration costs the lead three cycles per pair as well. A trailing core that lags by L - 3
-retires the trap record L - 2 cycles after the lead, one cycle inside its cut-off.
+iteration costs the lead three cycles per pair as well. A trailing core that retires S
+L - 2 cycles after the lead, the most the slack at S allows, retires the trap record L - 1
+cycles after the lead, in the last cycle of its cut-off.
 
 Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
 a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence
@@ -534,10 +535,12 @@ equals the count of lead load-class records seen since the last flush. DRAIN clo
 fence and waits until the retired stores are written and the store buffer is empty, and in
 lockstep until the trailing core and the shadow have reached ``lead_last``. In split mode it
 waits instead until the load replicator shows ``fwd_open`` and ``fwd_write_open`` low, so no
-trailing read or write is open when the halt starts. HALT and LOAD follow as in a rollback
-but without discard, and RESUME acknowledges the new mode and latency to the registers. A
-rollback decided during QUIET or DRAIN takes over, and the resync request stays pending
-until the replay has ended.
+trailing read or write is open when the halt starts. The drain has no timer. A trailing read
+whose record the closed fence no longer admits still closes, because the core contract
+makes a fenced core take its read data within 16 cycles, and the core monitor checks it.
+HALT and LOAD follow as in a rollback but without discard, and RESUME acknowledges the new
+mode and latency to the registers. A rollback decided during QUIET or DRAIN takes over, and
+the resync request stays pending until the replay has ended.
 
 Hazards:
 
@@ -545,9 +548,12 @@ Hazards:
   kept in ``pending_q`` until both inputs are low.
 - The fault manager decides one cycle after a fault. A fault in the last DRAIN cycle
   therefore gives its rollback pulse in the first HALT cycle of the resync. The sequencer
-  clears ``resync_q`` there and runs the halt as the rollback's, with discard from the next
-  cycle and STAT_RBTIME counted from the fault. The drain has left no lead transfer open, so
-  the one cycle without discard drops nothing.
+  marks the running sequence as a rollback there (``resync_run_q`` low), which ends only the
+  resync's run and leaves the request pending in the register file, and runs the halt as
+  the rollback's, with discard from the next cycle and STAT_RBTIME counted from the fault.
+  ``rb_active`` and ``rs_active`` take the pulse into account in the same cycle, so STATUS
+  shows the rollback from the rise of ``halt_req``. The drain has left no lead transfer
+  open, so the one cycle without discard drops nothing.
 - The halt timeout counts from the rise of ``halt_req`` and is reported 64 cycles after it.
   The fault manager then sets the safe state.
 - A fault during REPLAY starts a new rollback, whose flush rewinds the logs again.
@@ -619,8 +625,9 @@ which ``make rollbacks`` reads back.
    * - rollback cycles
      - At most 150 cycles from the mismatch to both cores running.
      - See the worst-case sum below. With H, the cycles from the rise of ``halt_req`` until
-       both cores are halted, the cores run again 27 + H cycles after D. The halt timeout
-       caps H at 63, which gives 90, and a slower core sets the safe state.
+       both cores are halted, the cores run again 27 + H cycles after D. The core contract
+       bounds H, and the halt timeout caps it at 63, which gives 90. A slower core sets the
+       safe state.
      - 42 cycles at worst, with both cores taking 15 cycles to halt, L = 256, 163 of 176
        store-buffer entries in use and a logged event pending (``test_rollback_worst``).
        65 cycles with both cores refusing 32 beats in the halt (``test_rollback_rready_bound``).
@@ -657,7 +664,7 @@ reaches the fault manager, to the first cycle in which both cores run again.
      - 2
    * - rise of ``halt_req`` to both cores halted (H)
      - H
-     - 16 + R for a core that keeps the contract, 63 before the halt timeout
+     - 16 + R by the core contract, 63 before the halt timeout
    * - flush
      - 1
      - 1
@@ -672,17 +679,19 @@ reaches the fault manager, to the first cycle in which both cores run again.
      - 1
    * - total
      - 27 + H
-     - 75 within the contract, 90 at the timeout
+     - the specification's rollback bound within the contract, 90 at the timeout
 
 Local answers to open reads take place inside H, one beat a cycle from h + 2 at the latest,
 so a slow device read adds nothing. R is the number of halt cycles in which a core holds
-RREADY low against a valid beat. With R = 0 a core that keeps the contract stops retiring
-within 16 cycles, takes its last answer by h + 9 (eight open reads from h + 2) and is halted
-within 16 cycles. Each refused beat moves the rest of its answers, and so its ``halted``,
-one cycle later, which gives H <= 16 + R. The contract bounds R at 32, so H <= 48 and the
-rollback takes at most 27 + 48 = 75 cycles, half the limit of 150. H also stays 15 cycles
-below the halt timeout at 63, so such a rollback never times out. The measured phases of ``test_rollback_worst`` are 2,
-15, 3 (flush and the first load cycle), 21 and 1, for 42 cycles.
+RREADY low against a valid beat. The core contract asks for ``halted`` by h + 16 + R. With
+R = 0 the last local answer is given by h + 9 (eight open reads from h + 2), and a posted
+write is answered in the cycle after it completes, so a core can meet 16 cycles by
+stopping its stores and loads a few cycles before it stops retiring. The core models
+start no store or read that could not finish in time. Each refused beat moves the rest of
+the answers one cycle later, which the + R of the rule covers. With R at most 32 the halt
+stays 15 cycles below the halt timeout at 63, so such a rollback never times out. The
+measured phases of ``test_rollback_worst`` are 2, 15, 3 (flush and the first load cycle),
+21 and 1, for 42 cycles.
 
 Clock and reset
 ---------------

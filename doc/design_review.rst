@@ -625,3 +625,89 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        ``test_split_safe_state_inflight``, ``test_split_safe_state_hold_w``, recovery proof
        (``p_split_halt_no_write``)
      - passes
+   * - DR-review-1
+     - A split-mode resync could wait for ever without a fault. The trailing fence closes at
+       ``trail_last`` from the cycle after ``s_lead_arready`` falls, so a trailing read
+       accepted just before can belong to a record that the fence no longer admits. The core
+       contract asked for RREADY only in a halt, so a core that takes load data only when it
+       can retire the load kept RREADY low, the read never closed, and the drain, which has
+       no timer, kept the lead fenced. With the new rule taken out of the core models,
+       ``test_split_resync_fenced_reads`` saw no halt request 5,000 cycles after the CTRL
+       write and no fault.
+     - medium, hang without a fault
+     - The core contract now asks a core whose fence admits none of its next records to hold
+       RREADY low in at most 16 consecutive cycles with RVALID high, outside a halt. The
+       core monitor checks the rule in every test and the core models keep it. The resync
+       section says why the drain ends. The RTL is unchanged.
+     - ``test_split_resync_fenced_reads`` (8 trailing reads open as the fence closes, each
+       beat refused for 16 fenced cycles, halt request 140 cycles after the CTRL write), core
+       monitor check in every test
+     - passes
+   * - DR-review-2
+     - The rollback figure of 75 cycles could not be derived from the specification. The
+       core contract bounded retirement (16 cycles) and refused beats (32) but not the rise
+       of ``halted``, so a core idle from h + 10 that raised ``halted`` at h + 62 kept every
+       rule and gave 89 cycles. The rollback table let the halt requests rise at D + 3
+       (76 cycles), and still showed 20 and 63 cycles for the halt and totals of 45 and 90,
+       while the design notes used 16 + R and 75.
+     - medium, documentation and rollback time
+     - The contract asks for ``halted`` by h + 16 + R, with R the halt cycles with a refused
+       beat. The rollback table alone gives the figures: 2 cycles to the halt requests, H of
+       at most 16 + R, 3 to the first load cycle, 21 load cycles and 1 to both cores running,
+       27 + H and at most 75 in all, 90 at the halt timeout. No rollback fault reaches the
+       fault manager before the cycle after ``halt_req`` falls, when ``halted`` is already
+       low, so the decide step is 2 in every rollback, and the recovery proof now proves 2.
+       The core monitor times the halt, and the core models start no store or read late in
+       a halt lag that could not finish in time. The core self-test answers halts from its
+       own memory and does not time them.
+     - ``test_rollback_rready_bound`` (74 cycles allowed to the fall, 65 measured, both cores
+       halted 37 cycles after the request), recovery proof tasks ``prove`` and
+       ``prove_rready``, core monitor check in every test
+     - passes
+   * - DR-review-3
+     - The register bits after a resync halt was taken over by a rollback were not
+       specified. STATUS.ROLLBACK counted from the rise of ``halt_req`` for a rollback, but
+       that rise was the resync's, and in the first halt cycle STATUS still showed RESYNC.
+       Which IRQ_STATUS bit the fall sets, whether STAT_ROLLBACK counts it and what
+       CTRL.RESYNC reads were open, and the design notes said that the sequencer clears
+       ``resync_q``, which reads as dropping the request.
+     - low, register behaviour
+     - From the cycle after the last drain cycle the registers show the rollback: STATUS has
+       ROLLBACK high and RESYNC low, the fall sets IRQ_STATUS.ROLLBACK alone and counts in
+       STAT_ROLLBACK and STAT_RBTIME, CTRL.RESYNC stays 1, and the resync runs after the
+       replay with the pending mode and latency. The sequencer feeds the rollback request
+       into ``rb_active`` and ``rs_active`` in the same cycle, and its flag is now
+       ``resync_run_q``. The recovery checker and the recovery proof assert the status at a
+       takeover.
+     - ``unit_recovery_drain_fault``, ``unit_recovery_drain_fault_early`` (the bench now holds
+       the register file and reads STATUS over APB from the first halt cycle to the fall,
+       then IRQ_STATUS, CTRL, STAT_ROLLBACK and STAT_RBTIME, and again after the resync),
+       recovery proof (``p_takeover_status``)
+     - passes
+   * - DR-review-4
+     - The argument that a wake-and-trap pair keeps the trailing slack assumed a lag of at
+       most L - 3 at S, one cycle less than the slack at S allows, and the pair tests ran at
+       L - 3. The case in which the trap record meets its cut-off in its last cycle was
+       neither argued nor tested. At L = 8 a lead that retires the WFI in cycle 100 and the
+       pair in 101 (cut-off 108) lets the trailing core retire the WFI in 106, S + 1 in 107
+       and the trap in 108.
+     - low, untested corner
+     - No design change was needed. The specification and the design notes give the
+       argument at L - 2 with this example. The pair tests pace the trailing core at L - 2
+       and expect a largest lag of exactly L - 1.
+     - ``test_wake_trap_pairs_l8_detect``, ``test_wake_trap_pairs_l8_rollback`` (64 pairs,
+       largest lag 7 at L = 8, both legs)
+     - passes
+   * - DR-review-5
+     - The specification did not say that the lead's lines and NMI are masked while
+       ``halt_req`` is high, although the design masks them. A model built from the
+       specification expects ``lead_irq`` to follow a line held high through a 48-cycle
+       rollback halt within 4 cycles, where the design drives 0. The reference model did not
+       check the lines in a halt.
+     - low, documentation
+     - The lead presentation lists the halt among the masks, in lockstep, from the cycle
+       after ``halt_req`` rises to the cycle in which it falls. The model checks that
+       ``lead_irq`` and ``lead_nmi`` are low in every lockstep halt cycle after the rise.
+     - ``test_rollback_rready_bound`` (line 0 held high through the halt with mie clear),
+       every top-level test with a lockstep halt
+     - passes

@@ -584,9 +584,13 @@ so this slack does not shrink from one event to the next.
 
 A lead cycle that logs two events, a wake event at S and an IRQ or NMI event at S + 1, keeps
 this slack. Records S + 1 and S + 2 fill both slots of that cycle, so the WFI at S was
-retired in an earlier lead cycle. A trailing core that retires S no more than L - 3 cycles
-after the lead therefore retires S + 1 no more than L - 3 cycles, and S + 2 no more than
-L - 2 cycles, after the lead cycle of the pair.
+retired in an earlier lead cycle. A trailing core that retires S no more than L - 2 cycles
+after the lead therefore retires S no more than L - 3 cycles after the lead cycle of the
+pair, S + 1 no more than L - 2 cycles and S + 2 no more than L - 1 cycles after it. S + 2
+meets its cut-off, in the last allowed cycle when the trailing core lags by the full L - 2
+at S. For example, at L = 8 a lead that retires the WFI in cycle 100 and the pair in cycle
+101 lets the trailing core retire the WFI in 106, S + 1 in 107 and the trap in 108, the
+cut-off of the pair.
 
 Outcomes, checked in this order for each record:
 
@@ -798,11 +802,13 @@ Lead presentation
 ``irq_in`` passes a two-flop synchronizer. A change reaches ``lead_irq`` within 4 cycles
 when nothing masks it. Line 4 is IRQ_STATUS.WERR, which reaches ``lead_irq[4]`` within 2
 cycles of being set. In lockstep, lines 4:0 are masked towards the lead while the event
-log holds 6 or more of its 8 entries, and while a replay runs. A lead that has retired a
-WFI, has not retired the record after it, and has seen a line or the NMI since the cycle
-of the WFI record keeps its lines and NMI, so that none drops between its wake and its
-next boundary. The lead fence holds such a lead instead while the log holds 6 or more
-entries (see Fences).
+log holds 6 or more of its 8 entries, while a replay runs, and while ``halt_req`` is high.
+The halt mask holds ``lead_irq`` and ``lead_nmi`` low from the cycle after ``halt_req``
+rises to the cycle in which it falls, so a line that stays high through a halt reaches the
+lead only after it. A lead that has retired a WFI, has not retired the record after it,
+and has seen a line or the NMI since the cycle of the WFI record keeps its lines and NMI,
+so that none drops between its wake and its next boundary. The lead fence holds such a
+lead instead while the log holds 6 or more entries (see Fences).
 
 A synchronized rising edge of ``nmi_in`` makes an NMI pending for the lead, and
 ``lead_nmi`` is driven while one is pending, under the same masks. An NMI trap record of
@@ -1223,37 +1229,43 @@ load-address fault the cycle in which it is raised (see Faults).
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 14 14 36
+   :widths: 40 24 36
 
    * - step
-     - plan
-     - bound
-     - port-visible event
+     - cycles
+     - port-visible event at its end
    * - decide, raise halt requests, close fences
      - 2
-     - 3
      - both ``halt_req`` rise
-   * - cores stop (at most 16) and drain the post-commit queue
-     - 20
-     - 63
+   * - cores stop, drain their post-commit queues and halt
+     - H, at most 16 + R
      - both ``halted`` high
    * - flush (store buffer cut at the verified store, FIFOs emptied, logs rewound)
-     - 2
      - 3
      - first ``sl_valid``
-   * - state load and resume
+   * - state load
      - 21
-     - 21
-     - ``sl_valid`` in 21 consecutive cycles, then both ``halt_req`` fall
+     - both ``halt_req`` fall, in the cycle after the last of 21 ``sl_valid`` cycles
+   * - resume
+     - 1
+     - both cores running
    * - total
-     - 45
-     - 90
+     - 27 + H, at most 75
      - requirement 150
 
-The bound does not depend on interconnect latency, because open reads are answered
-locally. A core that takes longer than the halt timeout sets the safe state instead.
-STAT_RBTIME records the total of the last rollback, and IRQ_STATUS.ROLLBACK is set when
-``halt_req`` falls.
+Both ``halt_req`` rise in cycle D + 2, or in D + 1 when a resync halt is taken over (see
+Resync). A rollback decided while a core still shows ``halted`` from the previous state load
+waits for it, but no fault that starts a rollback reaches the fault manager before the
+cycle after ``halt_req`` falls, and by then the core has lowered ``halted`` (see Halt and
+state load). H is the number of cycles from the rise of ``halt_req`` until both ``halted``
+inputs are high, and R is the larger of the two cores' counts of halt cycles with a
+refused R beat. By the core contract R is at most 32, so H is at most 48. A core that does
+not halt by h + 63 raises a halt timeout and sets the safe state, so no rollback takes more
+than 90 cycles.
+
+The figures do not depend on interconnect latency, because open reads are answered
+locally. STAT_RBTIME records the cycles from the fault to the fall of ``halt_req``, 26 + H,
+and IRQ_STATUS.ROLLBACK is set when ``halt_req`` falls.
 
 At the flush:
 
@@ -1371,17 +1383,29 @@ older write is still open. No retired trailing store is therefore left unwritten
 halt starts.
 
 The drain takes about L cycles plus the time to answer the open reads and released stores,
-and in split mode the trailing core's reads and writes. There is no fixed bound, but the
-halt is still timed. Because no trailing transfer is open when ``halt_req`` rises, a
+and in split mode the trailing core's reads and writes. A trailing read accepted before the
+trailing fence closes can belong to a record that the fence no longer admits. The core
+cannot retire that load before the halt, but the core contract makes it take the read's
+beats, so the read closes once the interconnect has answered. There is no fixed bound, but
+the halt is still timed. Because no trailing transfer is open when ``halt_req`` rises, a
 split-mode resync halt never waits for the interconnect, and a trailing core that keeps the
 core contract halts well within the halt timeout, whatever the device latency.
 
 A transient fault found during the drain starts a rollback instead, and the resync runs
 after that rollback and its replay. This includes a fault that reaches the fault manager
-in the last cycle of the drain, the cycle before ``halt_req`` rises. The halt that rises in
-the next cycle is then the rollback's halt. Its rollback figures count from the fault, and
+in the last cycle of the drain, the cycle x before ``halt_req`` rises. The halt that rises
+in cycle x + 1 is then the rollback's halt. Its rollback figures count from the fault, and
 reads and writes are answered locally from one cycle after the rise, which drops nothing
-because the drain has left no lead transfer open.
+because the drain has left no lead transfer open. The registers show the rollback from
+cycle x + 1:
+
+- STATUS.ROLLBACK is high and STATUS.RESYNC low until ``halt_req`` falls.
+- The fall sets IRQ_STATUS.ROLLBACK, not IRQ_STATUS.RESYNC, adds one to STAT_ROLLBACK and
+  loads STAT_RBTIME with the cycles from the fault.
+- CTRL.RESYNC still reads 1. The request stays pending, and STATUS.RESYNC rises again when
+  its drain restarts after the replay.
+- The mode and latency held in CTRL and LATENCY are not applied at this fall. They take
+  effect at the end of the resync that follows.
 
 Registers
 ---------
@@ -1582,12 +1606,14 @@ Fields
      - 3
      - ROLLBACK
      - RO
-     - From the rise of ``halt_req`` for a rollback until it falls.
+     - From the rise of ``halt_req`` for a rollback until it falls. A resync halt taken over
+       by a rollback counts from its first cycle (see Resync).
    * - STATUS
      - 4
      - RESYNC
      - RO
-     - From the start of a resync drain until ``halt_req`` falls.
+     - From the start of a resync drain until ``halt_req`` falls at its end. A rollback that
+       takes the resync over clears it from the rise of the rollback's ``halt_req``.
    * - STATUS
      - 5
      - REPLAY
@@ -1793,8 +1819,16 @@ subsystem. Beyond the data-port rules above, each model:
 - Stops retiring within 16 cycles of ``halt_req``, loads state only while halted, and
   resets x1 to x31 and the key CSRs to 0.
 - While ``halt_req`` is high, holds RREADY low in at most 32 cycles in which RVALID is
-  high, counted over the whole halt. Each such cycle can delay ``halted`` by one cycle, and
-  the bound keeps a rollback within 75 cycles (see Budgets in Henrietta-LSC design).
+  high, counted over the whole halt.
+- Raises ``halted`` no later than cycle h + 16 + R, where h is the cycle in which
+  ``halt_req`` rises and R the number of cycles from h on in which the core held RREADY low
+  against a valid beat. In split mode the cycles in which a forwarded read or write of the
+  core still waits for the interconnect are added. The rollback figures rest on this rule
+  (see Rollback).
+- Outside a halt, while its fence is in force and admits none of its next records, holds
+  RREADY low in at most 16 consecutive cycles in which RVALID is high. A split-mode resync
+  closes the trailing fence while reads of the trailing core can still be open for records
+  that it may no longer retire, and its drain waits for their last beats.
 - Presents the write of its oldest retired store on AW and W in the cycle after the store
   retires or after the previous write completes, whichever is later, and keeps BREADY
   high, so the lead's write reaches the store buffer at most four cycles after its store
