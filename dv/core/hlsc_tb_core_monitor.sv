@@ -420,7 +420,7 @@ module hlsc_tb_core_monitor
           bus.m_rvalid && !bus.m_rready) begin
         fenced_refused++;
         if (fenced_refused == FENCED_REFUSE_LIMIT + 1)
-          tb_error($sformatf("%s: RREADY low against a valid beat for %0d cycles with the fence at %h",
+          tb_error($sformatf("%s: RREADY low against a valid beat for %0d cycles, fence at %h",
                              NAME, fenced_refused, bus.fence_seq));
       end else begin
         fenced_refused = 0;

@@ -602,7 +602,8 @@ package hlsc_tb_core_pkg;
       out.rready = rng.chance(knobs.rready_pct);
       if (!pins.halt_req) begin
         halt_refused = 0;
-        if (!pins.fence_en || seq_at_or_before(iss.st.next_seq, pins.fence_seq) || !pins.rvalid) begin
+        if (!pins.fence_en || seq_at_or_before(iss.st.next_seq, pins.fence_seq) ||
+            !pins.rvalid) begin
           fenced_refused = 0;
         end else if (fenced_refused >= FENCED_REFUSE_LIMIT) begin
           out.rready     = 1'b1;

@@ -1,4 +1,4 @@
-// Unit testbench of the fault manager, the recovery sequencer and the registers around the end of a resync drain.
+// Unit testbench of fault manager, recovery sequencer and registers at the end of a resync drain.
 module tb_recovery;
   import hlsc_pkg::*;
 
