@@ -660,9 +660,10 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        The core monitor times the halt, and the core models start no store or read late in
        a halt lag that could not finish in time. The core self-test answers halts from its
        own memory and does not time them.
-     - ``test_rollback_rready_bound`` (74 cycles allowed to the fall, 65 measured, both cores
-       halted 37 cycles after the request), recovery proof tasks ``prove`` and
-       ``prove_rready``, core monitor check in every test
+     - ``test_rollback_rready_bound`` (both cores halted 37 cycles after the request,
+       ``halt_req`` high for 61 of the 72 cycles allowed, 65 cycles from the trailing AR
+       handshake to the fall), recovery proof tasks ``prove`` and ``prove_rready``, core
+       monitor check in every test
      - passes
    * - DR-review-3
      - The register bits after a resync halt was taken over by a rollback were not

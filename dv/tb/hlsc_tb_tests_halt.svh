@@ -196,7 +196,10 @@
   // The fault is a load-address fault from a flip of the trailing load base.
   // Interrupt line 0 is held high through the halt with mie clear, and the
   // model checks that the halt masks it towards the lead.
-  localparam int unsigned RREADY_BOUND_ROLLBACK = 74;  // 26 + 16 + HALT_REFUSE_LIMIT, to the fall
+  // The model counts a load-address fault from its AR handshake, up to 2 cycles before it is
+  // raised, so the total is also bounded from the rise: H + 24 to the fall, H at most 48.
+  localparam int unsigned RREADY_BOUND_ROLLBACK = 75;
+  localparam int unsigned RREADY_BOUND_HALT = 16 + HALT_REFUSE_LIMIT + 24;
 
   task automatic test_rollback_rready_bound();
     hlsc_tb_irq_knobs irq;
@@ -259,6 +262,9 @@
     expect_that(total <= RREADY_BOUND_ROLLBACK && total <= 150,
                 $sformatf("the rollback took %0d cycles, the budget is %0d and the limit 150",
                           total, RREADY_BOUND_ROLLBACK));
+    expect_that(model_count(N_RB_FALL) - model_count(N_RB_RISE) <= RREADY_BOUND_HALT,
+                $sformatf("halt_req high for %0d cycles, the budget is %0d",
+                          model_count(N_RB_FALL) - model_count(N_RB_RISE), RREADY_BOUND_HALT));
     expect_that(!safe_state && model_count(N_ROLLBACKS) == 1,
                 $sformatf("safe state %0b, %0d rollbacks", safe_state, model_count(N_ROLLBACKS)));
 
