@@ -436,11 +436,11 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 19
      - proved
    * - ``hlsc_recovery``
-     - 1,141
+     - 1,130
      - 226, 214
      - 296
      - 0
-     - 3
+     - 2
      - proved
    * - ``hlsc_fault_mgr``
      - 1,836
@@ -466,7 +466,8 @@ an undecided proof, a refused input or a missing netlist fails the target.
 
 Times are wall-clock times on a shared machine, with two threads for each proof. The
 register counts differ where synthesis merged registers or found them constant. The rows of
-the lead port and the load replicator were measured on the current RTL. The other rows are
+the lead port, the load replicator and the recovery unit were measured on the current RTL.
+The other rows are
 from earlier runs, and their units' synthesized sources have not changed since. The store
 buffer at its full size of 176 entries (89,673 cells, 13,959 and 13,945 registers) also
 proved, in 74 s and 1.8 GB, with ``make equiv-synth-hlsc_store_buf
@@ -480,7 +481,8 @@ previous RTL took 1,259 s and 2,973 s there.
 The routed netlists of the two units that were laid out again (see Layout) were proved equal
 to the current RTL with ``make equiv-routed-<unit>``, and ``syn/equiv_summary.sh`` on the two
 reported both proved, the load replicator with its register files compared at their 584
-pins. The proofs took 10 s and 8 s. The other ten routed netlists were proved by earlier
+pins. The proofs took 10 s and 8 s. The recovery unit was laid out again on the current RTL
+and its routed netlist proved in 2 s. The other nine routed netlists were proved by earlier
 runs on the same synthesized sources, the record FIFO with 2,336 register-file pins.
 ``make equiv`` over all twelve was not run again.
 
@@ -607,14 +609,14 @@ any miss, on a missing report and on a figure that it cannot read.
      - 8,465 (0)
      - 0
    * - ``hlsc_recovery``
-     - 1,141
-     - 1,660
-     - 181.2
-     - 342.7
-     - 20.7
-     - 755.6
-     - 16.1
-     - 1,859 (0)
+     - 1,130
+     - 1,700
+     - 184.4
+     - 252.8
+     - 25.1
+     - 712.6
+     - 16.0
+     - 1,901 (0)
      - 0
    * - ``hlsc_fault_mgr``
      - 1,836
@@ -663,8 +665,9 @@ write data of a register file through hold buffers, and met it once hold repair 
 above zero (``HOLD_SLACK_MARGIN`` in its block of the layout settings). The interrupt
 synchronizer was laid out and proved once more after its event log moved into the submodule
 ``hlsc_irq_log``. Its synthesized cells and registers are unchanged, and its row is from
-that run. The recovery unit and the load replicator changed again after their last layout
-for the split-mode resync drain, and their rows are from before that change.
+that run. The load replicator changed again after its last layout for the split-mode
+resync drain, and its row is from before that change. The recovery unit was laid out again
+on the current RTL in 1.5 minutes.
 ``syn/changed_units.py`` lists the units whose code, or the package items that they use,
 differ from a given revision, and it found no change in the other six, whose rows are from
 the previous runs. ``make pnr`` over all twelve was not run again.
