@@ -1214,7 +1214,7 @@ static void fault(int src, uint16_t seq, int slot, uint32_t diff, uint32_t pc, i
     m.expect_halt.active = 1;
     m.expect_halt.action = ACT_ROLLBACK;
     m.expect_halt.lo = tmin;
-    m.expect_halt.hi = tmax + 3;
+    m.expect_halt.hi = tmax + 2;
     m.expect_halt.reference = reference;
     m.expect_halt.src = src;
     m.rollback_rising = 1;
