@@ -7,6 +7,12 @@ shim FIFOs, compares two retirements per cycle, holds every store until its pair
 compared equal, hands the lead's load data to the trailing core, synchronizes interrupts,
 and on a transient mismatch returns both cores to the last verified state.
 
+The repository also holds the subsystem's first companion block, a key-on at-speed logic
+BIST with scan compression (`hlsc_lbist_top`). It is an IP of its own, with its own package,
+file lists, specification and tests, and it can be used without the subsystem.
+
+## Lockstep subsystem
+
 ```
                  +--------------------------------------------------------------------+
  lead trace  --->| trace_in --> rec_fifo (shim, 512) --+                               |
@@ -21,7 +27,7 @@ and on a transient mismatch returns both cores to the last verified state.
                  +--------------------------------------------------------------------+
 ```
 
-## Features
+### Features
 
 - Two commit-trace ports of two slots each, 16-bit modular sequence numbers, records packed
   into 222 bits.
@@ -44,13 +50,53 @@ and on a transient mismatch returns both cores to the last verified state.
 - Fault manager with per-source leaky buckets, split, detect-only and rollback modes, and
   a sticky safe state. APB4 register file, C register header in `sw/include/hlsc_regs.h`.
 
+## Logic BIST
+
+```
+                 +-------------------------------------------------------------------+
+ APB4, irq  <--->| lbist_regs: configuration, key, status, signature, interrupt      |
+ keyon_en   ---->| lbist_ctrl: run sequencer, exit sequence and CUT reset,           |--> lbist_done, lbist_result[1:0]
+ ate_mode,       |            latched test pins and alarm, ATE load window           |
+ ate_bypass ---->|      |                                                            |
+ ate_se,         | lbist_occ: CUT clock enable and scan enable --> hlsc_clk_gate ----|--> cut_clk, cut_se
+ ate_capture --->|      |                                                            |
+ ate_si[4]  ---->| lbist_decomp: PRPG and decompressor, phase shifter, scan-in,      |--> cut_si[64]
+                 |              bypass links                                         |
+ ate_so[4]  <----| lbist_compact: scan-out flops, masks, 2-level XOR --> lbist_misr |<-- cut_so[64]
+                 |              (MISR, two comparators, result pair)                 |--> cut_test_mode, cut_rst_n
+                 +-------------------------------------------------------------------+
+```
+
+### Features
+
+- 64 scan chains of 128 cells, 4 tester channels, 32-bit PRPG and MISR by default, all
+  parameters. The key-on profile (seed, 4,096 patterns, expected signature, chain mask,
+  shift divider, SE settle, capture pulses) is a parameter set and the registers' reset
+  value, so software repeats the key-on run with a start alone.
+- Key-on run after reset when the strap is set, and software runs with a 16-bit key on start
+  and abort. Launch-off-capture with one or two at-speed pulses, shift divider 1, 2, 4 or 8,
+  SE settle of 1 to 15 cycles with the CUT clock stopped, and a settle floor for the CUT's
+  own SE pipeline.
+- One exit sequence for the end of a run, an abort and a reset: SE settles, 16 counted CUT
+  reset edges, test mode falls, then the CUT reset rises.
+- Valid tags through the scan-out and compactor registers, so the MISR takes exactly P x 128
+  samples whatever the divider. The MISR starts from all ones, two comparators on separate
+  registered copies decide, and the result is a complementary pair (01 pass, 10 not passed).
+- Scan compression for the tester: the PRPG is the decompressor with channel injection, a
+  per-pattern mask, and the compactor drives the scan-out pins. A bypass links the chains
+  into 4 long chains. Test pins are latched in reset and a later difference raises an alarm.
+- Phase shifter of three-input XORs from a generated table whose generator checks the
+  separation of the chains' sequences. Clock gate behind the wrapper `hlsc_clk_gate`, mapped
+  to the kit's integrated clock-gate cell for ASAP7. C register header in
+  `sw/include/hlsc_lbist_regs.h`.
+
 ## Using the repository
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | The test command: lint, the regression, the elaboration check, the mutants, coverage and the formal proofs |
+| `make ci` | The test command: lint, the regression, the elaboration check, the mutants, coverage and the formal proofs of both blocks |
 | `make lint` | Verilator `-Wall` and slang on the simulation build, the ASAP7 build and the checkers |
-| `make test` | Unit, core-model and top-level tests under the simulator and Verilator (`dv/tests.list`) |
+| `make test` | Unit, core-model and top-level tests of both blocks under the simulator and Verilator (`dv/tests.list`) |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make coverage` | Line, branch and cover-point coverage under Verilator |
@@ -62,6 +108,9 @@ and on a transient mismatch returns both cores to the last verified state.
 | `make pnr` | Synthesis and layout of each unit at both corners, with the sign-off table, outside CI |
 | `make equiv`, `make equiv-synth`, `make equiv-top` | Equivalence of the routed unit netlists, of the units synthesized alone, and of the whole synthesized design, outside CI |
 | `make gls` | Three top-level tests and the reset check from an unknown state on the synthesized netlist, outside CI |
+| `make lint-lbist`, `make elab-lbist`, `make model-lbist` | The logic BIST's lint, elaboration check, and the self-test of its reference model with the check of its generated tables |
+| `make coverage-lbist`, `make mutants-lbist`, `make formal-lbist` | The logic BIST's coverage, mutants and proofs |
+| `make synth-lbist`, `make pnr-lbist`, `make equiv-lbist`, `make gls-lbist` | The logic BIST's synthesis, layout at both corners, routed-netlist equivalence, and gate-level runs with the reset check from an unknown state, outside CI |
 
 `.ci/run` installs what it needs and runs `make ci`, which took 44 minutes on 8 cores. The
 tools behind each step, and their versions, are listed in `tools/README.rst`.
@@ -71,12 +120,18 @@ Layout: `rtl/` (units, interfaces, package, file lists, checkers in `rtl/chk/`),
 a directed AXI driver, program generator, reference model, testbenches, directed programs in
 `dv/tests/cases/`, gate-level benches, mutants, coverage), `formal/`, `model/`, `doc/`
 (specification in `doc/interface.rst`, microarchitecture in `doc/design.rst`, design review,
-protocol models, synthesis and layout), `sw/include/`.
+protocol models, synthesis and layout), `sw/include/`. The logic BIST has the same layout one
+folder down: `rtl/lbist/`, `syn/lbist/`, `dv/lbist/` (testbench, reference model, CUT
+generator, gate-level bench, coverage lists, mutant table), `formal/lbist/` and `doc/lbist/`
+(specification in `doc/lbist/interface.rst`). Its synthetic CUT tables and key-on include are
+in `dv/tests/cases/`, each with its generator.
 
 ## Measured results
 
 All figures come from the targets named beside them, run on this repository. The limits
-are the customer's.
+are the customer's, and the logic BIST's are the figures of its plan.
+
+### Lockstep subsystem
 
 | Figure | Limit | Measured | Target |
 | --- | --- | --- | --- |
@@ -103,51 +158,56 @@ simulator and under Verilator. `doc/synthesis.rst` has the per-unit layout, equi
 gate-level figures and says what was not run. The protocol models were not run again after
 the last RTL changes, which do not touch the protocol they model.
 
+### Logic BIST
+
+| Figure | Limit | Measured | Target |
+| --- | --- | --- | --- |
+| Key-on run at the default profile (4,096 patterns), reset release to `lbist_done`, from a random state of every flop | 3.5 ms at 333 MHz | 1,073,430 cycles, 3.22 ms | `make test` (`test_keyon_default`) |
+| Pattern period | N x D + 2 x S + C + 2 cycles at most | N x D + 2 x S + C to the cycle in every profile test, 262 cycles at the default profile | `make test` (`test_profile_div*`, `test_settle_*`, `test_capture_*`, `test_patterns_*`, `test_short_run`) |
+| Result latency, last unload edge to `lbist_done` | (compactor drain + 2) + S + 16 + 2 cycles at most | S + 18 cycles to the cycle in every profile test, 20 at the default profile | `make test` (same tests) |
+| ATE load window | MASK_CYCLES + FILL_CYCLES + N cycles | 152 cycles (16 + 8 + 128), every unload on `ate_so` at its cycle | `make test` (`test_ate_compressed`) |
+| Tests | none | 42 top-level tests, 41 of them under both the simulator and Verilator, all passing | `make test` |
+| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +93.4 ps, 3,578 cells, 480 um2 (`CHAINS` = 1,024: +79.2 ps, 18,879 cells) | `make synth-lbist` |
+| Layout of the whole block at 3.0 ns, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met: 3,923 nets routed, no violation, setup +543.1 ps (WC) and +850.0 ps (BC), hold +35.0 ps (WC) and +10.3 ps (BC), 3,799 cells, 507.8 um2 | `make pnr-lbist` |
+| Routed netlist equal to the RTL | pass | proved, clock-gate cell compared at its pins | `make equiv-lbist` |
+| Gate-level runs | pass | 3 tests (among them the whole key-on run) and 8 reset checks from an unknown state pass | `make gls-lbist` |
+| Line and branch coverage of the RTL | 90% | 100% lines (464), 100% branches (229), no exclusion, 49 of 49 cover points of the test plan | `make coverage-lbist` |
+| Mutants killed | every row | 26 of 30 killed, 4 proved equivalent (reset values that are overwritten before they are seen) | `make mutants-lbist` |
+| Formal proofs at 4 chains of 3 | every task | 15 of 15 tasks pass: run schedule, run length, loads, MISR samples, SE settle, exit sequence and result proved by k-induction, also with 4 reset edges and a settle floor of 2; single-chain errors on the compactor by PDR at 4 and 16 chains; the ATE pins without effect in mission state | `make formal-lbist` |
+
 ## Release
 
-This is release 1.0. Every feature of the specification is built and tested at the top
-level against the reference model, every corner case that the requirements name is reached
-(the cover points of the test plan in `make coverage`), no test in `dv/tests.list` is known
-to fail, no data corruption or hang is known, and every unit is laid out clean at both
-corners. The known issues below are limits and weaknesses that no listed test fails on.
+The lockstep subsystem is at release 1.0. Every feature of its specification is built and
+tested at the top level against the reference model, every corner case that the
+requirements name is reached (the cover points of the test plan in `make coverage`), no
+test in `dv/tests.list` is known to fail, no data corruption or hang is known, and every
+unit is laid out clean at both corners. The known issues below are limits and weaknesses
+that no listed test fails on.
+
+The logic BIST is at release 1.0. Every feature of its plan is built and tested at the top
+level against its own reference model, every cover point of its test plan is hit, no test is
+known to fail, no data corruption or hang is known, its proofs and mutants pass, and the
+whole block is laid out clean at both corners. Its known issues are listed apart below.
 
 ## Known issues
 
 Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
 reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 
-- `test_l8_trailing_stalls` (seed 103), `test_open_reads_l256` and
-  `test_open_reads_fault_l256` (seed 105) fail in `make sweep` at seeds other than their
-  listed ones, because the random stimulus does not reach the trailing lag or the number of
-  open reads that the test requires. No design fault was found behind them.
-- In a split-mode resync nothing holds back the trailing core's own reads. A trailing read
-  sent just before its fence closes, to a device that answers later than about 64 cycles
-  plus the lead's drain, keeps the trailing core from halting and raises a halt timeout.
-  The specification lets the halt wait only for such forwarded transfers.
-- A transient fault that reaches the fault manager in the cycle in which a resync's drain
-  ends and its halt starts is not turned into a rollback and is not counted. The resync
-  loads the same verified state that a rollback would. It seems reachable only through a
-  wrong trailing read issued after the trailing core's last retirement, and no test has it.
-- The core contract does not say how long a core may hold RREADY low during a halt. A core
-  that holds it low for most of the halt timeout makes the rollback late (89 cycles with 60
-  cycles of RREADY low) or raises a halt timeout.
+### Lockstep subsystem
+
 - The event-log properties are bounded checks, not proofs without a bound (see the
   formal proofs row). Delivery to a replaying lead is checked only to 16 cycles, below the
   depth of a double pointer wrap before a rollback, and that check takes the unit's own
   replay walk as its scope. The shipped log reaches 7 of its 8 entries (two events logged in
   one lead cycle just below the mask), which the simulation twin checks in every cycle.
-- One lead cycle can log two events, a wake record in slot 0 and a trap in slot 1, and the
-  trailing core needs three cycles for such a pair. A loop that logs a pair in every
-  iteration (a WFI with the interrupts disabled, then an enable, under a line that is
-  taken again at once) has not been analysed or tested for the trailing cut-off at L = 8.
-  The cut-off tests of the synchronizer's unit bench, with the lag at L - 2 and L - 1, pass.
 - Layout is unit by unit, so paths between units are timed only against the port budgets of
-  the constraints, and the store buffer is laid out at 80 of its 176 entries. The worst path
-  of whole-design synthesis runs from port to port with no register, from `s_lead_araddr`
-  to `s_trail_arready` (+117.1 ps with ideal wires). Synthesis's own wire estimate leaves
-  +7.5 ps on the path from `lead_cmt_valid` to `s_trail_arready`, some 18 levels of logic. The register files of the record FIFO and the load
-  replicator are placed by a script that puts each pin side 0.019 um east of an M5 track, a
-  rule inferred from router runs, not from the kit.
+  the constraints, and the store buffer is laid out at 80 of its 176 entries. No
+  combinational port-to-port path crosses units except those from `rst_n`, which keep every
+  valid and ready output low in the first reset cycle and are not timed in synthesis.
+  `doc/synthesis.rst` lists every port-to-port path. The register files of the record FIFO
+  and the load replicator are placed by a script that puts each pin side 0.019 um east of an
+  M5 track, a rule inferred from router runs, not from the kit.
 - A lead read can never be open while the lead fence is closed for store-buffer room,
   because every older store is written before the read and no younger store retires before
   the load. `test_rollback_reads_full_buffer` holds 8 lead reads open at each fault with 163
@@ -181,3 +241,27 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 - The interconnect bundle `hlsc_mem_if` repeats `hlsc_axi_if` with a wider ID. The
   interconnect mux has AXI ports of both ID widths, and a unit synthesized alone elaborates
   every interface port at its defaults, so one parameterized interface cannot serve both.
+
+### Logic BIST
+
+- The testbench holds one configuration of the block, the default one (64 chains of 128, 4
+  channels, 32-bit PRPG and MISR), and one more with 255 CUT reset edges. Other parameter
+  sets are linted and elaborated, synthesized at 1,024 chains, and proved only at the small
+  size of the formal proofs. A settle floor above 1 is proved there (floor 2) but not
+  simulated, and the rule that CHAIN_MASK bits above the last chain read 0 cannot be reached
+  at 64 chains.
+- Layout, its equivalence proof and the gate-level runs are at the default parameters only.
+  The gate-level runs use a netlist synthesized with the testbench's key-on signature and
+  mask, which takes 3,090 cells against the 3,578 of the laid-out netlist, and
+  `test_disagree`, which forces a comparator register by name, does not run on a netlist.
+- The twins in simulation of the compactor and pin-isolation proofs check what the proofs
+  rest on (the XOR folds, and that every path from a tester pin is closed in mission
+  state), because the testbench has no second copy of the block.
+- Four mutant rows are shown equivalent by the project's own miter script over SymbiYosys
+  (`dv/mutants/equiv.py`), not by eqy or mcy, because eqy's strategy starts one side's
+  registers free and cannot prove a change of a reset value.
+- Key-on profiles other than the default can exceed the key-on budget (some 13 ms with SE
+  settle 15 and divider 8), and nothing checks the budget at elaboration, because it depends
+  on the integrator's profile and clock. The test pins are sampled at every reset edge, so a
+  glitch in the last reset cycle selects a test state. The board must keep them stable over
+  the reset.
