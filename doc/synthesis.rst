@@ -51,13 +51,13 @@ Synthesis does not time hold.
    * - Figure
      - Value
    * - Cells (registers)
-     - 159,126 (28,438)
+     - 159,610 (28,438)
    * - Area, cells and macros
-     - 31,890 um2
+     - 31,919 um2
    * - Register-file macros
      - 36
    * - Worst negative slack
-     - 0 ps (worst slack +61.7 ps)
+     - 0 ps (worst slack +31.0 ps)
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
@@ -71,7 +71,7 @@ storage is in flops.
 A unit's worst slack is that of the worst path ending on one of its registers or macro
 pins. Paths that start in another unit are counted where they end.
 
-.. list-table:: Units, measured by ``make synth`` on the current RTL
+.. list-table:: Units, measured by ``make synth`` before the split-mode drain and the recovery changes
    :header-rows: 1
 
    * - Unit
@@ -199,16 +199,18 @@ from the replay match pointer through the log walk to the trailing outputs. The 
 at the match pointer are now prefetched into a three-entry window register, so the trailing
 side reads flops only.
 
-The closest path of the whole design now runs from the lead trace's record register through
-the interrupt synchronizer to the recovery sequencer's fence number, at 61.7 ps. None of the
-three units on it changed, and the recovery sequencer's worst path kept 167.8 ps in the
-build before. Synthesis gives up time that a path does not need for area, so the slack of
+The closest path of the whole design now runs from ``s_lead_araddr`` through the lead port
+into the retained-read index registers of the load replicator's log, at 31.0 ps. In the
+build before the split-mode drain and the recovery changes it kept more than 100 ps, and the
+closest path ran from the lead trace's record register through the interrupt synchronizer
+to the recovery sequencer's fence number, at 61.7 ps. Synthesis gives up time that a path does not need for area, so the slack of
 paths that are not the worst one moves between builds. The next unit is the lead port, at
 114.0 ps on its read slot data from ``s_lead_araddr``.
 
 Synthesis also estimates the layout of the whole design (wires, clock tree and port
-buffers). By that estimate the design keeps 14.6 ps, on the register-to-port path from the
-trailing write capture in the load replicator to ``s_trail_wready``. Before the trailing
+buffers). By that estimate the design keeps 91 ps on the current RTL. In the build before it
+kept 14.6 ps, on the register-to-port path from the trailing write capture in the load
+replicator to ``s_trail_wready``. Before the trailing
 read stage it kept 7.5 ps, on the path from ``lead_cmt_valid`` to ``s_trail_arready``.
 
 Port-to-port paths

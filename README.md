@@ -140,17 +140,17 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Lead stall, same load, bursty store placement | none | 0.000% | `make test` (`test_throughput_l256_bursty`) |
 | Lead stall, same load, 48-cycle write round trip | 1% | 0.000% | `make test` (`test_write_roundtrip_48`) |
 | Detection, cycles after the compare deadline | 8 | 1 | `make test` (`test_detect_latency`) |
-| Rollback, mismatch to both cores running | 150 | 41 at worst with cores that halt within the core contract's 16 cycles (15 cycles to halt, L = 256, 159 to 161 of 176 store entries, an event pending), 43 by the worst-case sum; 89 in a test whose cores hold RREADY low for 60 cycles of the halt | `make test` (`test_rollback_worst`), `make rollbacks` |
-| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +117.1 ps | `make synth` |
-| Cells, area, register-file macros | none | 158,558, 31,818 um2, 36 | `make synth` |
-| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met, no router violation; worst setup +151.5 ps (interrupt synchronizer, slow corner), worst hold +5.4 ps (store buffer, fast corner). The six units that the last RTL changes touched were laid out on the final RTL, and the sources of the other six are unchanged since their last layout | `make pnr-<unit>` (`make pnr` runs all twelve) |
-| Routed netlists equal to their RTL | every unit | 12 of 12 proved, register files compared at their pins; six on the final RTL, six unchanged since their last proof | `make equiv-routed-<unit>` (`make equiv` runs all twelve) |
-| Whole synthesized netlist equal to the RTL | pass | proved (1,259 s, 1.9 GB) | `make equiv-top` |
-| Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state pass on the 158,558-cell netlist | `make gls` |
+| Rollback, mismatch to both cores running | 150 | 42 at worst with cores that halt in 15 cycles (L = 256, 159 to 161 of 176 store entries, an event pending); 65 in a test whose cores refuse 32 read beats each in the halt, the core contract's bound; 75 by the specification's rollback table at that bound | `make test` (`test_rollback_worst`, `test_rollback_rready_bound`), `make rollbacks` |
+| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +31.0 ps with ideal wires, +91 ps by synthesis's estimate of layout; the worst path runs from `s_lead_araddr` into the retained-read log of the load replicator | `make synth` |
+| Cells, area, register-file macros | none | 159,610, 31,919 um2, 36 | `make synth` |
+| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met, no router violation; worst setup +142.4 ps (interrupt synchronizer, slow corner), worst hold +5.4 ps (store buffer, fast corner). The lead port, the load replicator, the recovery unit and the interrupt synchronizer, whose logic changed since release 1.0, were laid out on the current RTL. The other eight changed only by an input or output of the recovery interface that they leave unused, and their rows are from before | `make pnr-<unit>` (`make pnr` runs all twelve) |
+| Routed netlists equal to their RTL | every unit | 12 of 12 proved, register files compared at their pins; the four units laid out again were proved on the current RTL, the other eight before the recovery interface gained its inputs | `make equiv-routed-<unit>` (`make equiv` runs all twelve) |
+| Whole synthesized netlist equal to the RTL | pass | proved (840 s, 1.8 GB) on the RTL with the trailing read stage, before the event log moved into its own unit and before the split-mode drain and review changes; not run on the current RTL | `make equiv-top` |
+| Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist with the trailing read stage; not run on the current RTL | `make gls` |
 | Line and branch coverage of the RTL | 90% | 99.7% lines, 98.3% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
 | Formal proofs | every task | 21 of 21 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (rollback within 43 cycles) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow and at most 3 entries to 24 cycles (22 across one rollback), trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
-| Seed sweep, every top-level test at other seeds | none | 214 runs on the final RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105 that had failed on earlier revisions): 3 failures, each a stimulus that did not reach its corner (see Known issues) | `make sweep` |
+| Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The tests added since have not been swept | `make sweep` |
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
 The regression (`make test`) runs every unit, core-model and top-level test under the
@@ -196,6 +196,20 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 
 ### Lockstep subsystem
 
+- A fault in the last cycle of a resync drain cannot be reached at the top level, because a
+  wrong trailing read issued after the trailing core's last retirement waits for a
+  load-queue entry that no lead read fills. `unit_recovery_drain_fault` and the recovery
+  proof cover the takeover of the resync halt by the rollback.
+- A split-mode resync drain waits for every trailing read and write that is open at the
+  trailing port. A trailing core that breaks the core contract by keeping a retired store's
+  write back until after the drain can still have a write open in the halt and raise a
+  halt timeout. `test_split_safe_state_inflight` and `test_split_safe_state_hold_w` use such
+  a core to reach the safe state with a forwarded write open.
+- The core self-test answers halts from its own memory, so the core monitor times halts only
+  in the top-level tests.
+- On a machine shared with other work (load average 15 to 25 on 8 cores), the proof tasks
+  `irq_sync deliver` and `irq_replay replay_log` reached their timeouts of 1,500 s and 600 s
+  when run two at a time. Run alone they passed in 807 s and 298 s.
 - The event-log properties are bounded checks, not proofs without a bound (see the
   formal proofs row). Delivery to a replaying lead is checked only to 16 cycles, below the
   depth of a double pointer wrap before a rollback, and that check takes the unit's own
