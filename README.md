@@ -280,3 +280,5 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   on the integrator's profile and clock. The test pins are sampled at every reset edge, so a
   glitch in the last reset cycle selects a test state. The board must keep them stable over
   the reset.
+- The logic BIST's mutant table was drawn once and kept unchanged before its first run, but
+  it was committed only together with its results, in the commit before them.
