@@ -281,4 +281,4 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   glitch in the last reset cycle selects a test state. The board must keep them stable over
   the reset.
 - The logic BIST's mutant table was drawn once and kept unchanged before its first run, but
-  it was committed only together with its results, in the commit before them.
+  it was committed only after that run, in a commit of its own ahead of the results.
