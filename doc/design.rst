@@ -437,9 +437,12 @@ and tail, and the delivery owns tptr and rptr. The lead records of a cycle
 are walked in slot order. An IRQ or NMI trap record numbered S + 1 appends an event at S. A
 WFI followed by a record that is not an interrupt trap appends a wake event with the OR of
 the lines presented to the lead in between. A flop beside each entry (``log_nmi_q``) marks
-a wake event during which ``lead_nmi`` was high, which happens when an NMI handler executes
-WFI with a second NMI pending. ``sleep_q`` and ``sleep_nmi_q`` carry the lines and the NMI
-seen since the WFI across cycles. Up to two events are appended a cycle. An entry
+a wake event during which ``lead_nmi`` was high while the lead was in its NMI handler, which
+happens when an NMI handler executes WFI with a second NMI pending. The log keeps the lead's
+NMI-in-service bit (``in_nmi_q``) from the walked records, and a second copy from the
+verified records that is loaded into the first at a rollback, as the shadow's bit is loaded
+into the cores. ``sleep_q`` and ``sleep_nmi_q`` carry the lines and the NMI seen since the
+WFI across cycles. Up to two events are appended a cycle. An entry
 leaves when a later record is verified and the trailing core has taken it.
 
 Delivery steps through hold and open. In hold the fence stays at S. Once the core has

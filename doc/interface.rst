@@ -829,8 +829,8 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
 - NMI event at S when the lead retires an NMI trap record numbered S + 1.
 - wake event at S when a lead WFI numbered S is followed by a record S + 1 that is not an
   IRQ or NMI trap. Its lines are the OR of ``lead_irq`` from the cycle of the WFI record to
-  the cycle of record S + 1. Its NMI bit is set when ``lead_nmi`` was high in any of those
-  cycles.
+  the cycle of record S + 1. Its NMI bit is set when the lead is in its NMI handler at the
+  WFI and ``lead_nmi`` was high in any of those cycles.
 
 An entry leaves the log when lead record S + 1 is verified. The log never holds more than
 7 entries, also after a rollback, and never overflows. The lines are masked from 6 entries
@@ -846,6 +846,13 @@ MRET. Such a wake takes nothing from the pending NMIs. The lead takes that NMI l
 NMI trap record, which logs its own NMI event. The trailing core is in the same handler
 when the wake event is delivered, so the NMI wakes it without a trap, and it takes the
 second NMI once, at that NMI event.
+
+A lead outside its NMI handler can also see ``lead_nmi`` before record S + 1 without
+trapping, when it had committed to that record before the NMI arrived (a load whose read
+was accepted, see Rules for both cores). Its wake event has no NMI bit, and the lead takes
+the NMI after S + 1 as an NMI trap record with its own NMI event. The synchronizer follows
+the NMI-in-service bit from the lead's records as the shadow does (see Shadow state), and at
+a rollback it restarts from the shadow's bit.
 
 Three-step delivery
 ~~~~~~~~~~~~~~~~~~~~

@@ -73,6 +73,8 @@ module hlsc_irq_log
   logic sleep_nmi_q;
   logic [IRQ_W-1:0] lead_irq_prev_q;
   logic lead_nmi_prev_q;
+  logic in_nmi_q;  // the lead is in its NMI handler
+  logic in_nmi_verified_q;  // the same after the verified records only
   logic [SEQ_W-1:0] last_prev_q;  // lead_last before the records on lead_rec
   logic miss_q;
   logic left_q;
@@ -104,6 +106,7 @@ module hlsc_irq_log
   logic                  append_slot;
   hlsc_evt_t             append_evt   [2];
   logic      [      1:0] append_nmi;
+  logic                  walk_in_nmi;
 
   always_comb begin
     // Only the number, kind and cause of a record matter here
@@ -130,6 +133,7 @@ module hlsc_irq_log
     append_evt[0] = '0;
     append_evt[1] = '0;
     append_nmi    = '0;
+    walk_in_nmi   = in_nmi_q;
 
     for (int s = 0; s < 2; s++) begin
       r        = lead_rec.rec[s];
@@ -180,12 +184,14 @@ module hlsc_irq_log
         end
 
         // New entries. WFIs are followed in a replay too, because a lead that leaves the
-        // logged path right after one still owes the trailing core its wake event.
+        // logged path right after one still owes the trailing core its wake event. The NMI
+        // bit is kept only for a lead in its NMI handler, because any other lead that saw
+        // the NMI and did not trap had committed to its next record before the NMI came.
         if (lockstep) begin
           if (walk_wfi) begin
             if (!trap_evt && !walk_replay) begin
               append_evt[append_slot] = '{seq: walk_wfi_seq, kind: EVT_WAKE, lines: walk_sleep};
-              append_nmi[append_slot] = walk_nmi;
+              append_nmi[append_slot] = walk_nmi && walk_in_nmi;
               append_count            = append_count + 1'b1;
               append_slot             = 1'b1;
             end
@@ -207,6 +213,9 @@ module hlsc_irq_log
             walk_nmi     = lead_nmi_prev_q;
           end
         end
+
+        if (trap_nmi) walk_in_nmi = 1'b1;
+        else if (r.kind == KIND_MRET) walk_in_nmi = 1'b0;
       end
     end
 
@@ -288,6 +297,23 @@ module hlsc_irq_log
     end
   end
 
+  // NMI HANDLER OF THE VERIFIED STATE
+  // A rollback restores the lead's NMI-in-service bit as the shadow holds it
+  logic in_nmi_verified_next;
+
+  always_comb begin
+    in_nmi_verified_next = in_nmi_verified_q;
+    for (int s = 0; s < 2; s++) begin
+      if (verify.valid[s] && verify.rec[s].kind == KIND_TRAP &&
+          verify.rec[s].trap_kind == TRAP_NMI) begin
+        in_nmi_verified_next = 1'b1;
+      end else if (verify.valid[s] && verify.rec[s].kind == KIND_MRET) begin
+        in_nmi_verified_next = 1'b0;
+      end
+    end
+    if (!lockstep) in_nmi_verified_next = walk_in_nmi;
+  end
+
   // VERIFIED ENTRIES LEAVE
   logic [SEQ_W-1:0] verified_seq;
   logic             free_first;
@@ -361,7 +387,7 @@ module hlsc_irq_log
     r1          = lead_rec.rec[1];
     fresh_valid = 1'b0;
     fresh_evt   = '{seq: last_prev_q, kind: EVT_WAKE, lines: sleep_q | lead_irq_prev_q};
-    fresh_nmi   = sleep_nmi_q || lead_nmi_prev_q;
+    fresh_nmi   = in_nmi_q && (sleep_nmi_q || lead_nmi_prev_q);
     if (lead_rec.valid[0] && (wfi_q || is_trap_evt(r0.kind, r0.trap_kind))) begin
       fresh_valid = 1'b1;
     end else if (lead_rec.valid[1] && (r0.kind == KIND_WFI || is_trap_evt(
@@ -370,7 +396,7 @@ module hlsc_irq_log
       fresh_valid     = 1'b1;
       fresh_evt.seq   = r0.seq;
       fresh_evt.lines = lead_irq_prev_q;
-      fresh_nmi       = lead_nmi_prev_q;
+      fresh_nmi       = in_nmi_q && lead_nmi_prev_q;
       r0              = r1;
     end
     if (is_trap_evt(r0.kind, r0.trap_kind)) begin
@@ -386,31 +412,34 @@ module hlsc_irq_log
       for (int i = 0; i < EVT_DEPTH; i++) log_q[i] <= '0;
       log_nmi_q <= '0;
       for (int k = 0; k < WINDOW; k++) window_q[k] <= '0;
-      head_q          <= '0;
-      mptr_q          <= '0;
-      tail_q          <= '0;
-      replay_q        <= 1'b0;
-      end_seq_q       <= '0;
-      wfi_q           <= 1'b0;
-      wfi_seq_q       <= '0;
-      sleep_q         <= '0;
-      sleep_nmi_q     <= 1'b0;
-      lead_irq_prev_q <= '0;
-      lead_nmi_prev_q <= 1'b0;
-      last_prev_q     <= '1;
-      miss_q          <= 1'b0;
-      left_q          <= 1'b0;
-      evt_valid_q     <= 1'b0;
-      evt_q           <= '0;
+      head_q            <= '0;
+      mptr_q            <= '0;
+      tail_q            <= '0;
+      replay_q          <= 1'b0;
+      end_seq_q         <= '0;
+      wfi_q             <= 1'b0;
+      wfi_seq_q         <= '0;
+      sleep_q           <= '0;
+      sleep_nmi_q       <= 1'b0;
+      lead_irq_prev_q   <= '0;
+      lead_nmi_prev_q   <= 1'b0;
+      in_nmi_q          <= 1'b0;
+      in_nmi_verified_q <= 1'b0;
+      last_prev_q       <= '1;
+      miss_q            <= 1'b0;
+      left_q            <= 1'b0;
+      evt_valid_q       <= 1'b0;
+      evt_q             <= '0;
     end else begin
-      log_q           <= log_next;
-      log_nmi_q       <= log_nmi_next;
-      lead_irq_prev_q <= evt.lead_irq;
-      lead_nmi_prev_q <= evt.lead_nmi;
-      last_prev_q     <= lead_rec.last_seq;
-      miss_q          <= miss;
-      left_q          <= walk_replay && left_after;
-      evt_valid_q     <= append_count != '0;
+      log_q             <= log_next;
+      log_nmi_q         <= log_nmi_next;
+      lead_irq_prev_q   <= evt.lead_irq;
+      lead_nmi_prev_q   <= evt.lead_nmi;
+      in_nmi_verified_q <= in_nmi_verified_next;
+      last_prev_q       <= lead_rec.last_seq;
+      miss_q            <= miss;
+      left_q            <= walk_replay && left_after;
+      evt_valid_q       <= append_count != '0;
       if (append_count != '0) evt_q <= append_evt[append_count[1]];
 
       if (rcv.flush) begin
@@ -419,12 +448,14 @@ module hlsc_irq_log
         if (rcv.discard && lockstep) begin
           mptr_q    <= head_q;
           replay_q  <= 1'b1;
+          in_nmi_q  <= in_nmi_verified_next;
           end_seq_q <= lead_rec.last_seq;
           for (int k = 0; k < WINDOW; k++) window_q[k] <= log_q[slot_of(head_q+ptr_t'(k))];
         end else begin
           head_q   <= tail_q;
           mptr_q   <= tail_q;
           replay_q <= 1'b0;
+          in_nmi_q <= walk_in_nmi;
         end
         wfi_q       <= 1'b0;
         sleep_q     <= '0;
@@ -434,6 +465,7 @@ module hlsc_irq_log
         tail_q      <= tail_next;
         mptr_q      <= mptr_next;
         replay_q    <= walk_replay;
+        in_nmi_q    <= walk_in_nmi;
         wfi_q       <= walk_wfi;
         wfi_seq_q   <= walk_wfi_seq;
         sleep_q     <= walk_wfi ? walk_sleep : '0;

@@ -71,6 +71,10 @@ package irq_sync_tb_pkg;
     bit    masked[int];    // numbers at which the program keeps interrupts disabled
     bit    inserted[int];  // numbers at which the program holds an extra WFI
     int    nmi_wfi_at;     // an NMI handler with this many records left runs a WFI, 0 for none
+    bit    loads[int];     // numbers at which ordinary code holds a load
+    int    read_wait;      // cycles a load waits for its read once presented, 0 retires at once
+    bit    read_open;
+    int    read_left;
 
     function new(string name);
       this.name   = name;
@@ -79,6 +83,7 @@ package irq_sync_tb_pkg;
       handler_min = 2;
       handler_max = 6;
       nmi_wfi_at  = 0;
+      read_wait   = 0;
       reset();
     endfunction
 
@@ -90,11 +95,13 @@ package irq_sync_tb_pkg;
       arch.nmi_active   = 1'b0;
       arch.nmi_wfi_left = 0;
       sleeping          = 1'b0;
+      read_open         = 1'b0;
     endfunction
 
     function void load(arch_t state);
-      arch     = state;
-      sleeping = 1'b0;
+      arch      = state;
+      sleeping  = 1'b0;
+      read_open = 1'b0;
     endfunction
 
     // Interrupts are enabled outside handlers, except in one quarter of the code
@@ -117,6 +124,25 @@ package irq_sync_tb_pkg;
         end
       end
       return 1'b0;
+    endfunction
+
+    function bit ordinary_wfi(logic [SEQ_W-1:0] n);
+      return inserted.exists(int'(n)) || (wfi_period != 0 && mix(n, 3) % wfi_period == 0);
+    endfunction
+
+    function bit ordinary_load(logic [SEQ_W-1:0] n);
+      return loads.exists(int'(n)) || mix(n, 6) % 4 == 0;
+    endfunction
+
+    // The record at the next boundary is a load of ordinary code, so no interrupt is taken
+    function bit load_next(logic [IRQ_W-1:0] irq, bit nmi);
+      logic [SEQ_W-1:0] n;
+      n = arch.next_seq;
+      if (nmi && !arch.nmi_active) return 1'b0;
+      if (irq != '0 && mie_on(n)) return 1'b0;
+      if (arch.frames > 0 || ordinary_wfi(n)) return 1'b0;
+      if (exc_period != 0 && mix(n, 4) % exc_period == 0) return 1'b0;
+      return ordinary_load(n);
     endfunction
 
     // One retirement at a boundary. The inputs are those of the current cycle.
@@ -163,11 +189,7 @@ package irq_sync_tb_pkg;
           arch.frames--;
           arch.nmi_active = 1'b0;
         end
-      end else if (inserted.exists(
-              int'(n)
-          ) || (wfi_period != 0 && mix(
-              n, 3
-          ) % wfi_period == 0)) begin
+      end else if (ordinary_wfi(n)) begin
         item.kind = KIND_WFI;
         sleeping  = 1'b1;
       end else if (exc_period != 0 && mix(n, 4) % exc_period == 0) begin
@@ -176,13 +198,14 @@ package irq_sync_tb_pkg;
         item.cause     = 32'd11;
         push_frame(n, 5);
       end else begin
-        item.kind = (mix(n, 6) % 4 == 0) ? KIND_LOAD : KIND_OTHER;
+        item.kind = ordinary_load(n) ? KIND_LOAD : KIND_OTHER;
       end
       arch.next_seq = n + 1'b1;
       return item;
     endfunction
 
-    // Retire up to width records under the fence
+    // Retire up to width records under the fence. With read_wait set, a load is presented
+    // at its boundary and retires read_wait cycles later whatever the inputs are then.
     function void step(logic [IRQ_W-1:0] irq, bit nmi, bit fence_en, logic [SEQ_W-1:0] fence_seq,
                        int width, ref item_t out[$], ref arch_t snaps[$]);
       out   = {};
@@ -193,6 +216,27 @@ package irq_sync_tb_pkg;
       end
       for (int k = 0; k < width; k++) begin
         if (fence_en && !seq_at_or_before(arch.next_seq, fence_seq)) break;
+        if (read_wait != 0) begin
+          if (!read_open && load_next(irq, nmi)) begin
+            read_open = 1'b1;
+            read_left = read_wait;
+          end
+          if (read_open && read_left > 0) begin
+            read_left--;
+            break;
+          end
+          if (read_open) begin
+            item_t item;
+            item          = '0;
+            item.seq      = arch.next_seq;
+            item.kind     = KIND_LOAD;
+            arch.next_seq = arch.next_seq + 1'b1;
+            read_open     = 1'b0;
+            out.push_back(item);
+            snaps.push_back(arch);
+            continue;
+          end
+        end
         out.push_back(next_item(irq, nmi));
         snaps.push_back(arch);
         if (sleeping) break;

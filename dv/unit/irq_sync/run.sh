@@ -32,6 +32,8 @@ sync_runs=(
   "wfi_chain         25  +cycles=1000 +case=wfi_chain +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=200"
   "nmi_mret_detect   27  +cycles=1000 +case=nmi_wfi_detect +handler_wfi=1 +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=200"
   "nmi_mret_rollback 28  +cycles=1000 +case=nmi_wfi_rollback +handler_wfi=1 +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=200"
+  "wake_read_detect   29  +cycles=1000 +case=wake_read_detect +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
+  "wake_read_rollback 30  +cycles=1000 +case=wake_read_rollback +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
 )
 
 # directed cases of the replay bench, with the recovery sequencer

@@ -332,8 +332,11 @@ module tb_irq_sync;
 
       if (wfi_open) begin
         if (!trap_evt && logged) begin
+          // Only a lead in its NMI handler wakes on the NMI without taking it
           appended.push_back('{seq: wfi_seq, kind: EVT_WAKE, lines: wfi_lines | lines_prev});
-          appended_nmi.push_back(wfi_nmi || nmi_prev);
+          appended_nmi.push_back((wfi_nmi || nmi_prev) && lead_snap.exists(
+              int'(wfi_seq)
+          ) && lead_snap[int'(wfi_seq)].nmi_active);
         end
         wfi_open = 1'b0;
       end
@@ -1304,6 +1307,113 @@ module tb_irq_sync;
     trail.nmi_wfi_at  = 0;
   endtask
 
+  // NMI WHILE A WOKEN LEAD HAS A READ OPEN
+  // Interrupts are disabled after a WFI, line 0 wakes the lead, and its next record is a
+  // load whose read takes 25 cycles. An NMI comes three cycles after the read is presented.
+  // The lead retires the load and then takes the NMI, and the trailing core must do the same,
+  // so the wake event carries no NMI. With roll set, a rollback to a point before the WFI
+  // replays both events, and the lead must take the NMI once more, at the same number.
+  task automatic wake_read_test(bit roll);
+    logic [SEQ_W-1:0] wfi_at;
+    int               lead_before;
+    int               trail_before;
+    int               guard;
+    mode             = roll ? MODE_ROLLBACK : MODE_DETECT;
+    lead.exc_period  = 0;
+    trail.exc_period = 0;
+    lead.wfi_period  = 0;
+    trail.wfi_period = 0;
+    repeat (200) tick(1'b1);
+    align_cores();
+    wfi_at = lead.arch.next_seq + 16'd10;
+    lead.inserted[int'(wfi_at)]     = 1'b1;
+    trail.inserted[int'(wfi_at)]    = 1'b1;
+    lead.loads[int'(wfi_at+1'b1)]   = 1'b1;
+    trail.loads[int'(wfi_at+1'b1)]  = 1'b1;
+    for (int k = 1; k < 40; k++) begin
+      lead.masked[int'(wfi_at+16'(k))]  = 1'b1;
+      trail.masked[int'(wfi_at+16'(k))] = 1'b1;
+    end
+    lead.read_wait = 25;
+    guard = 0;
+    while (!(lead.sleeping && lead_last == wfi_at) && guard < 200) begin
+      tick(1'b1);
+      guard++;
+    end
+    if (!lead.sleeping) begin
+      fail("the lead did not sleep at its WFI");
+      return;
+    end
+    repeat (5) tick(1'b1);
+
+    // Line 0 wakes the lead, and the NMI comes while its read is open
+    line[0]       = 1'b1;
+    line_since[0] = cycle;
+    line_clear[0] = -1;
+    guard         = 0;
+    while (!lead.read_open && guard < 50) begin
+      tick(1'b1);
+      guard++;
+    end
+    if (!lead.read_open || lead.arch.next_seq != wfi_at + 1'b1) begin
+      fail("the lead presented no load after its wake");
+      return;
+    end
+    repeat (3) tick(1'b1);
+    lead_before  = lead_nmis;
+    trail_before = trail_nmis_taken;
+    pulse_nmi();
+    guard = 0;
+    while (lead_nmis == lead_before && guard < 100) begin
+      tick(1'b1);
+      guard++;
+    end
+    line_clear[0] = cycle + 20;
+    if (!lead_hist.exists(int'(wfi_at + 2'd2)) ||
+        lead_hist[int'(wfi_at+1'b1)].kind != KIND_LOAD ||
+        lead_hist[int'(wfi_at+2'd2)].kind != KIND_TRAP ||
+        lead_hist[int'(wfi_at+2'd2)].trap_kind != TRAP_NMI) begin
+      fail("the lead did not retire its load and then take the NMI");
+    end
+    lead.read_wait = 0;
+
+    if (roll) begin
+      if (!seq_before(verified_last, wfi_at)) fail("the WFI was verified before the rollback");
+      lead_before = lead_nmis;
+      rollback();
+      trail_before = trail_nmis_taken;
+    end
+
+    // One NMI trap each, at the same number as before
+    guard = 0;
+    while (guard < 1500) begin
+      tick(1'b1);
+      watch_replay();
+      guard++;
+    end
+    if (lead_nmis - lead_before != 1 || lead_hist[int'(wfi_at+2'd2)].trap_kind != TRAP_NMI) begin
+      fail($sformatf("the lead took %0d NMIs, expected 1 at %0d", lead_nmis - lead_before,
+                     wfi_at + 2'd2));
+    end
+    if (trail_nmis_taken - trail_before != 1 || !trail_cycle.exists(int'(wfi_at + 2'd2))) begin
+      fail($sformatf(
+           "the trailing core took %0d NMIs and stopped at %0d, expected 1 and past %0d",
+           trail_nmis_taken - trail_before,
+           trail_last,
+           wfi_at + 2'd2
+           ));
+    end
+    if (replays_early != 0) fail("the replay ended early");
+    $display("WFI at %0d, load at %0d, NMI trap at %0d, %0d rollbacks", wfi_at, wfi_at + 1'b1,
+             wfi_at + 2'd2, rollbacks);
+
+    align_cores();
+    lead.exc_period  = 97;
+    trail.exc_period = 97;
+    lead.wfi_period  = 41;
+    trail.wfi_period = 41;
+  endtask
+
   // WFI AFTER WFI WITH A LINE HIGH
   // Interrupts are disabled in the program, a line stays high and every record of a stretch
   // is a WFI, so the lead wakes at once after each one and every record adds a wake event.
@@ -1442,6 +1552,8 @@ module tb_irq_sync;
       "nmi_wfi_detect": fork nmi_wfi_test(1'b0); join
       "nmi_wfi_rollback": fork nmi_wfi_test(1'b1); join
       "wfi_chain": fork wfi_chain_test(); join
+      "wake_read_detect": fork wake_read_test(1'b0); join
+      "wake_read_rollback": fork wake_read_test(1'b1); join
       default: $fatal(1, "unknown case %s", scenario);
     endcase
     // The loops run in processes of their own, so that Verilator emits each as a function
