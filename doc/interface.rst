@@ -57,9 +57,11 @@ Ports
 -----
 
 Outputs are driven from flops, except ``apb_prdata``, ``apb_pslverr`` and the ready outputs
-of the two AXI slaves, which can also depend on inputs of the same cycle. Every ready
-output, ``apb_pready`` included, is low while ``rst_n`` is low. The "reset" column gives the
-value an output holds in every cycle in which ``rst_n`` is low.
+of the two AXI slaves, which can also depend on inputs of the same cycle. The AXI valid and
+ready outputs and ``apb_pready`` are low in every cycle in which ``rst_n`` is low, so no
+transfer takes place. The "reset" column gives the value that an output holds from the first
+reset edge, the rising edge of ``clk`` at which ``rst_n`` is first sampled low, for as long as
+``rst_n`` stays low.
 
 Clock, reset and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -122,7 +124,7 @@ APB4 slave
      - in
      - 1
      -
-     -
+     - Must be low in every cycle in which ``rst_n`` is low.
    * - ``apb_penable``
      - in
      - 1
@@ -327,13 +329,13 @@ Core-side AXI4 slaves
 Each core has a 64-bit AXI4 slave, ``s_lead_*`` and ``s_trail_*``, with 4-bit IDs. All AXI4
 signals are present (AW, W, B, AR and R channels, with ``len``, ``size``, ``burst``,
 ``lock``, ``cache``, ``prot`` and ``qos``). ``burst``, ``lock``, ``cache``, ``prot`` and
-``qos`` are ignored. Reset values are 0 for every output (valid and ready low).
+``qos`` are ignored. Reset values are 0 for every output.
 
 Interconnect AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``m_axi_*`` carries the same signals with 5-bit IDs. ID bit 4 is the source (0 lead, 1
-trailing). Every valid and ready output is low in reset.
+trailing).
 
 .. list-table::
    :header-rows: 1
@@ -1723,11 +1725,10 @@ Reset
 The block has one clock domain and one reset. ``rst_n`` must be asserted together with the
 resets of both cores and of the interconnect, and must be low for at least one rising edge.
 
-While ``rst_n`` is low, every output holds its reset value, so no port accepts or completes
-a transfer. A reset in mid-traffic abandons everything: open transfers on every port get no
-response, every queue is emptied, stores not yet released are lost, a write in flight on
-the interconnect is forgotten, the logs and the shadow are cleared, and every register
-returns to its reset value, the safe state included.
+A reset in mid-traffic abandons everything: open transfers on every port get no response,
+every queue is emptied, stores not yet released are lost, a write in flight on the
+interconnect is forgotten, the logs and the shadow are cleared, and every register returns
+to its reset value, the safe state included.
 
 In the first cycle with ``rst_n`` high the AXI slaves and APB accept transfers, the commit
 ports are sampled, ``lead_fence_en`` is low, and the trailing fence still admits nothing
