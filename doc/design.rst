@@ -221,8 +221,9 @@ out of the compare path and allows two takes a cycle.
 Release. Taken entries move from held to ready at the end of D - 1. One ready entry a cycle
 is loaded into the release register, with the size derived from the strobe and the data
 and strobe placed in the lane of address bit 2. A store whose record verifies in D reaches
-``m_axi_aw*`` in D + 2 at the earliest, and leaves the array when its response returns. An
-illegal entry is not sent. It leaves once it is the oldest and nothing is outstanding. An
+``m_axi_aw*`` in D + 2 at the earliest. It leaves the array in the cycle after its response
+returns on the master, because the mux registers the response on the lead side. An illegal
+entry is not sent. It leaves once it is the oldest and nothing is outstanding. An
 error response is registered on ``werr`` with the address of the head entry.
 
 Cut. A flush in lockstep returns the tail to the oldest held entry left after that cycle's

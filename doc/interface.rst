@@ -997,15 +997,18 @@ Lead writes
 ~~~~~~~~~~~
 
 AW and W are independent, and either may lead the other by up to two writes. A write is
-complete when its AW and its last W beat have been accepted. It enters the store buffer
-and is answered OKAY no later than the cycle after it completes, in order, with BID equal
-to AWID. One write can complete every cycle. The write channels wait only when the store
-buffer's 176 entries are all in use or four responses are waiting for BREADY.
+complete when its AW and its last W beat have been accepted. It enters the store buffer in
+the cycle after it completes, later only while the buffer is full or four responses are
+waiting for BREADY, or behind an older write held in this way. An illegal form of several
+beats enters one cycle later when two of its W beats were accepted before its AW. Writes are
+answered OKAY in order from the cycle they enter, with BID equal to AWID. One write can
+complete every cycle. The write channels wait only when the store buffer's 176 entries are
+all in use or four responses are waiting for BREADY.
 
 A store is released to the interconnect in order, no earlier than the cycle after its
-record is verified, and leaves the buffer when its response returns. In split mode a store
-is released without waiting for verification. A store is side-effecting when its address
-lies in an enabled region at the cycle it enters the buffer.
+record is verified, and leaves the buffer in the cycle after its response returns. In split
+mode a store is released without waiting for verification. A store is side-effecting when
+its address lies in an enabled region at the cycle it enters the buffer.
 
 An error response (SLVERR or DECERR) to a released store is a released-write error. It
 sets IRQ_STATUS.WERR, which drives line 4 to both cores, and records the store's address
@@ -1047,12 +1050,12 @@ Ordinary read. It is sent on the master no later than the cycle after it is acce
 cycle after the AR handshake of the lead read sent before it, whichever is later, unless
 older reads are still waiting to be sent. In split mode a trailing read can take the master
 first. Lead reads are sent in the order they were accepted. The returned word is merged
-with the store buffer: each byte of the word that a buffered store wrote, held or released
-but not yet answered, is replaced by the youngest such store's byte. Stores of an illegal
-form are never merged. On an error response the data is 0 and no merge applies. The read
-path adds 2 cycles to the interconnect's latency when the interconnect answers 2 or more
-cycles after its AR handshake, and 3 when it answers in the next cycle, because the merge
-snapshot takes three cycles from the cycle before the read is sent.
+with the store buffer: each byte of the word that a store still in the buffer wrote is
+replaced by the youngest such store's byte. Stores of an illegal form are never merged. On
+an error response the data is 0 and no merge applies. The read path adds 2 cycles to the
+interconnect's latency when the interconnect answers 2 or more cycles after its AR
+handshake, and 3 when it answers in the next cycle, because the merge snapshot takes three
+cycles from the cycle before the read is sent.
 
 Side-effecting read. It is never merged. It is sent only when no side-effecting store is
 left in the store buffer, so it waits for every older side-effecting store to be verified,
@@ -1072,7 +1075,8 @@ order:
   not yet given their last R beat). ARREADY is driven from registers and never depends on
   the AR signals of the same cycle. The R beats wait until the entry is filled.
 - ARADDR, ARSIZE and ARLEN are checked against the entry. A difference is a load-address
-  fault, and the trailing core still gets the entry's data and response.
+  fault, and the trailing core still gets the entry's word and response, in the lane of its
+  own ARADDR bit 2.
 - The answer is ARLEN + 1 beats with the entry's data and response, in order, with RID
   equal to ARID.
 
@@ -1100,13 +1104,14 @@ one in which ``safe_state`` rises.
   dropped.
 - A forwarded transfer completes on the master, in the safe state too, and its response is
   passed to the trailing core unchanged, error responses included.
-- Responses to the trailing core stay in order. A read presented while ``halt_req`` is high
-  is accepted only after the last R beat of every forwarded read. An illegal read is
-  accepted as any other, and its local answer follows the last R beat of every forwarded
-  read before it. A local write response follows the responses of every forwarded write.
-- The trailing AR follows the limit of 8 open reads as in lockstep. Up to two accepted
-  reads can also wait for the master, for example while lead reads take it, and ARREADY is
-  low while two wait. It is never low while no trailing read is open.
+- Responses to the trailing core stay in AXI order, in order for each ID. A read presented
+  while ``halt_req`` is high is accepted only after the last R beat of every forwarded read.
+  An illegal read is accepted as any other, and its local answer follows the last R beat of
+  every forwarded read before it. A local write response follows the responses of every forwarded write.
+- The trailing AR follows the limit of 8 open reads as in lockstep. Up to three accepted
+  reads can also wait to be offered on the master, for example while lead reads take it,
+  one behind the read on the master and two at the port. ARREADY is low while two wait at
+  the port, so always while three wait. It is never low while no trailing read is open.
 
 Faults
 ------
@@ -1745,8 +1750,8 @@ Where requests meet
    * - case
      - outcome
    * - lead read against a held or released store to the same word
-     - Merged. For each byte the youngest buffered store wins. A released store whose
-       response has not returned still merges. An answered store is already in memory.
+     - Merged. For each byte the youngest buffered store wins. A released store merges
+       until the cycle after its response returns.
    * - side-effecting read against an older side-effecting store
      - The read waits until that store has been verified, released and answered.
    * - two stores to one address
