@@ -397,6 +397,10 @@ On a trap record, trap_kind is EXC when mcause bit 31 is clear, NMI when mcause 
 32'h8000_0000, and IRQ otherwise. laf is set when trap_kind is EXC and mcause is 5. A
 load-class record is a LOAD record or a trap record with laf set.
 
+``is_counter_csr`` is true for cycle, time and instret (0xC00 to 0xC02) and their upper
+halves (0xC80 to 0xC82), and for mcycle and minstret (0xB00, 0xB02) and their upper halves
+(0xB80, 0xB82).
+
 Fields
 ~~~~~~
 
@@ -1155,11 +1159,13 @@ Faults
      - 0, 0, 0
 
 Sources 0 to 4 are off in split mode. After the fault that starts a rollback, sources 0, 1
-and 3 are silent because verification stops. A load-address fault is counted when it is
-raised before ``halt_req`` rises, and from that cycle trailing reads are no longer checked.
-Because it is raised up to 2 cycles after its AR handshake or fill, a wrong trailing read
-whose later event falls in one of the two cycles before the rise may go uncounted. At most
-one fault per source is counted in a cycle.
+and 3 are silent because verification stops. After a load-address fault that reaches the
+fault manager in cycle F, records evaluated up to cycle F + 1 are still verified, or raise
+their own faults. A load-address fault is counted when it is raised before ``halt_req``
+rises, and from that cycle trailing reads are no longer checked. Because it is raised up to
+2 cycles after its AR handshake or fill, a wrong trailing read whose later event falls in
+one of the two cycles before the rise may go uncounted. At most one fault per source is
+counted in a cycle.
 
 Leaky buckets
 ~~~~~~~~~~~~~
@@ -1426,8 +1432,8 @@ PSLVERR is raised, with read data 0 and no effect, for:
 - An address that is not mapped, or not a multiple of 4.
 - A write with ``apb_pstrb`` other than 4'b1111.
 - A write to a read-only register.
-- A write of an illegal value (CTRL.MODE = 3, LATENCY outside 8 to 256, WR_TIMEOUT outside
-  1 to 16383).
+- A write of an illegal value (CTRL.MODE = 3, a LATENCY word outside 8 to 256 or a
+  WR_TIMEOUT word outside 1 to 6, bits above the field included).
 
 .. list-table::
    :header-rows: 1
@@ -1613,8 +1619,9 @@ Fields
      - 3
      - ROLLBACK
      - RO
-     - From the rise of ``halt_req`` for a rollback until it falls. A resync halt taken over
-       by a rollback counts from its first cycle (see Resync).
+     - From the rise of ``halt_req`` for a rollback until it falls, or until the cycle after
+       ``safe_state`` rises. A resync halt taken over by a rollback counts from its first
+       cycle (see Resync).
    * - STATUS
      - 4
      - RESYNC
