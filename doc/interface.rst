@@ -1324,19 +1324,57 @@ The replay ends early, counting one replay fault, when:
   retired its load-class record. This ends, for example, a replay in which the lead sleeps
   at a wake event whose lines its mie no longer enables.
 
+A trap record that ends a replay early is logged as a new event. An NMI trap record of
+this kind takes no pending NMI.
+
 These rules apply in both lockstep modes, so a change to detect-only during a replay
 leaves them in force.
 
 The replay ends normally once record E has been retired (or was already verified at the
 resume) and no retained entry or event is left. A WFI numbered E with no event ends it
-normally, because the lead was asleep there at the halt. At any end, the rest of both logs is
-dropped and the live lines are unmasked. A dropped retained entry whose response is still
-to come stays taken until the response returns, and that response is discarded. Entries
-are reused in order, so a new side-effecting read that needs this entry waits for the
-response. An event dropped by an early end can still hold the trailing fence in the cycle
-after it is dropped. Each NMI event among the dropped ones becomes pending again, in
+normally, because the lead was asleep there at the halt. At any end, the rest of both logs
+is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
+is still to come stays taken until the response returns, and that response is discarded.
+Entries are reused in order, so a new side-effecting read that needs this entry waits for
+the response. An event dropped by an early end can still hold the trailing fence in the
+cycle after it is dropped. Each NMI event among the dropped ones becomes pending again, in
 addition to any NMI already pending, up to three in all, so the lead takes each of them.
-STATUS.REPLAY is high from the resume until the end.
+
+STATUS.REPLAY is high from the resume until the end. It falls in the cycle in which the
+live lines and NMI reach the lead again, a fixed number of cycles after the event that
+completes the end:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 30 12
+
+   * - event
+     - counted from
+     - cycles
+   * - record E, in a lead cycle that also takes the last logged event
+     - its lead cycle
+     - 4
+   * - record E, otherwise
+     - its lead cycle
+     - 3
+   * - a read that takes the last retained entry after record E
+     - its AR handshake
+     - 3
+   * - a record off the logged path
+     - its lead cycle
+     - 4
+   * - record E + 64
+     - its lead cycle
+     - 3
+   * - a read that misses its retained entry
+     - the first cycle it is presented
+     - 3
+   * - the 64th cycle without progress at an event
+     - that cycle
+     - 2
+   * - nothing left at the resume
+     - the fall of ``halt_req``
+     - 2
 
 Resync
 ------
