@@ -57,9 +57,11 @@ Ports
 -----
 
 Outputs are driven from flops, except ``apb_prdata``, ``apb_pslverr`` and the ready outputs
-of the two AXI slaves, which can also depend on inputs of the same cycle. Every ready
-output, ``apb_pready`` included, is low while ``rst_n`` is low. The "reset" column gives the
-value an output holds in every cycle in which ``rst_n`` is low.
+of the two AXI slaves, which can also depend on inputs of the same cycle. The AXI valid and
+ready outputs and ``apb_pready`` are low in every cycle in which ``rst_n`` is low, so no
+transfer takes place. The "reset" column gives the value that an output holds from the first
+reset edge, the rising edge of ``clk`` at which ``rst_n`` is first sampled low, for as long as
+``rst_n`` stays low.
 
 Clock, reset and status
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -122,7 +124,7 @@ APB4 slave
      - in
      - 1
      -
-     -
+     - Must be low in every cycle in which ``rst_n`` is low.
    * - ``apb_penable``
      - in
      - 1
@@ -327,13 +329,13 @@ Core-side AXI4 slaves
 Each core has a 64-bit AXI4 slave, ``s_lead_*`` and ``s_trail_*``, with 4-bit IDs. All AXI4
 signals are present (AW, W, B, AR and R channels, with ``len``, ``size``, ``burst``,
 ``lock``, ``cache``, ``prot`` and ``qos``). ``burst``, ``lock``, ``cache``, ``prot`` and
-``qos`` are ignored. Reset values are 0 for every output (valid and ready low).
+``qos`` are ignored. Reset values are 0 for every output.
 
 Interconnect AXI4 master
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``m_axi_*`` carries the same signals with 5-bit IDs. ID bit 4 is the source (0 lead, 1
-trailing). Every valid and ready output is low in reset.
+trailing).
 
 .. list-table::
    :header-rows: 1
@@ -394,6 +396,10 @@ Classification
 On a trap record, trap_kind is EXC when mcause bit 31 is clear, NMI when mcause equals
 32'h8000_0000, and IRQ otherwise. laf is set when trap_kind is EXC and mcause is 5. A
 load-class record is a LOAD record or a trap record with laf set.
+
+``is_counter_csr`` is true for cycle, time and instret (0xC00 to 0xC02) and their upper
+halves (0xC80 to 0xC82), and for mcycle and minstret (0xB00, 0xB02) and their upper halves
+(0xB80, 0xB82).
 
 Fields
 ~~~~~~
@@ -995,15 +1001,18 @@ Lead writes
 ~~~~~~~~~~~
 
 AW and W are independent, and either may lead the other by up to two writes. A write is
-complete when its AW and its last W beat have been accepted. It enters the store buffer
-and is answered OKAY no later than the cycle after it completes, in order, with BID equal
-to AWID. One write can complete every cycle. The write channels wait only when the store
-buffer's 176 entries are all in use or four responses are waiting for BREADY.
+complete when its AW and its last W beat have been accepted. It enters the store buffer in
+the cycle after it completes, later only while the buffer is full or four responses are
+waiting for BREADY, or behind an older write held in this way. An illegal form of several
+beats enters one cycle later when two of its W beats were accepted before its AW. Writes are
+answered OKAY in order from the cycle they enter, with BID equal to AWID. One write can
+complete every cycle. The write channels wait only when the store buffer's 176 entries are
+all in use or four responses are waiting for BREADY.
 
 A store is released to the interconnect in order, no earlier than the cycle after its
-record is verified, and leaves the buffer when its response returns. In split mode a store
-is released without waiting for verification. A store is side-effecting when its address
-lies in an enabled region at the cycle it enters the buffer.
+record is verified, and leaves the buffer in the cycle after its response returns. In split
+mode a store is released without waiting for verification. A store is side-effecting when
+its address lies in an enabled region at the cycle it enters the buffer.
 
 An error response (SLVERR or DECERR) to a released store is a released-write error. It
 sets IRQ_STATUS.WERR, which drives line 4 to both cores, and records the store's address
@@ -1045,12 +1054,12 @@ Ordinary read. It is sent on the master no later than the cycle after it is acce
 cycle after the AR handshake of the lead read sent before it, whichever is later, unless
 older reads are still waiting to be sent. In split mode a trailing read can take the master
 first. Lead reads are sent in the order they were accepted. The returned word is merged
-with the store buffer: each byte of the word that a buffered store wrote, held or released
-but not yet answered, is replaced by the youngest such store's byte. Stores of an illegal
-form are never merged. On an error response the data is 0 and no merge applies. The read
-path adds 2 cycles to the interconnect's latency when the interconnect answers 2 or more
-cycles after its AR handshake, and 3 when it answers in the next cycle, because the merge
-snapshot takes three cycles from the cycle before the read is sent.
+with the store buffer: each byte of the word that a store still in the buffer wrote is
+replaced by the youngest such store's byte. Stores of an illegal form are never merged. On
+an error response the data is 0 and no merge applies. The read path adds 2 cycles to the
+interconnect's latency when the interconnect answers 2 or more cycles after its AR
+handshake, and 3 when it answers in the next cycle, because the merge snapshot takes three
+cycles from the cycle before the read is sent.
 
 Side-effecting read. It is never merged. It is sent only when no side-effecting store is
 left in the store buffer, so it waits for every older side-effecting store to be verified,
@@ -1070,7 +1079,8 @@ order:
   not yet given their last R beat). ARREADY is driven from registers and never depends on
   the AR signals of the same cycle. The R beats wait until the entry is filled.
 - ARADDR, ARSIZE and ARLEN are checked against the entry. A difference is a load-address
-  fault, and the trailing core still gets the entry's data and response.
+  fault, and the trailing core still gets the entry's word and response, in the lane of its
+  own ARADDR bit 2.
 - The answer is ARLEN + 1 beats with the entry's data and response, in order, with RID
   equal to ARID.
 
@@ -1098,13 +1108,14 @@ one in which ``safe_state`` rises.
   dropped.
 - A forwarded transfer completes on the master, in the safe state too, and its response is
   passed to the trailing core unchanged, error responses included.
-- Responses to the trailing core stay in order. A read presented while ``halt_req`` is high
-  is accepted only after the last R beat of every forwarded read. An illegal read is
-  accepted as any other, and its local answer follows the last R beat of every forwarded
-  read before it. A local write response follows the responses of every forwarded write.
-- The trailing AR follows the limit of 8 open reads as in lockstep. Up to two accepted
-  reads can also wait for the master, for example while lead reads take it, and ARREADY is
-  low while two wait. It is never low while no trailing read is open.
+- Responses to the trailing core stay in AXI order, in order for each ID. A read presented
+  while ``halt_req`` is high is accepted only after the last R beat of every forwarded read.
+  An illegal read is accepted as any other, and its local answer follows the last R beat of
+  every forwarded read before it. A local write response follows the responses of every forwarded write.
+- The trailing AR follows the limit of 8 open reads as in lockstep. Up to three accepted
+  reads can also wait to be offered on the master, for example while lead reads take it,
+  one behind the read on the master and two at the port. ARREADY is low while two wait at
+  the port, so always while three wait. It is never low while no trailing read is open.
 
 Faults
 ------
@@ -1148,11 +1159,13 @@ Faults
      - 0, 0, 0
 
 Sources 0 to 4 are off in split mode. After the fault that starts a rollback, sources 0, 1
-and 3 are silent because verification stops. A load-address fault is counted when it is
-raised before ``halt_req`` rises, and from that cycle trailing reads are no longer checked.
-Because it is raised up to 2 cycles after its AR handshake or fill, a wrong trailing read
-whose later event falls in one of the two cycles before the rise may go uncounted. At most
-one fault per source is counted in a cycle.
+and 3 are silent because verification stops. After a load-address fault that reaches the
+fault manager in cycle F, records evaluated up to cycle F + 1 are still verified, or raise
+their own faults. A load-address fault is counted when it is raised before ``halt_req``
+rises, and from that cycle trailing reads are no longer checked. Because it is raised up to
+2 cycles after its AR handshake or fill, a wrong trailing read whose later event falls in
+one of the two cycles before the rise may go uncounted. At most one fault per source is
+counted in a cycle.
 
 Leaky buckets
 ~~~~~~~~~~~~~
@@ -1311,19 +1324,57 @@ The replay ends early, counting one replay fault, when:
   retired its load-class record. This ends, for example, a replay in which the lead sleeps
   at a wake event whose lines its mie no longer enables.
 
+A trap record that ends a replay early is logged as a new event. An NMI trap record of
+this kind takes no pending NMI.
+
 These rules apply in both lockstep modes, so a change to detect-only during a replay
 leaves them in force.
 
 The replay ends normally once record E has been retired (or was already verified at the
 resume) and no retained entry or event is left. A WFI numbered E with no event ends it
-normally, because the lead was asleep there at the halt. At any end, the rest of both logs is
-dropped and the live lines are unmasked. A dropped retained entry whose response is still
-to come stays taken until the response returns, and that response is discarded. Entries
-are reused in order, so a new side-effecting read that needs this entry waits for the
-response. An event dropped by an early end can still hold the trailing fence in the cycle
-after it is dropped. Each NMI event among the dropped ones becomes pending again, in
+normally, because the lead was asleep there at the halt. At any end, the rest of both logs
+is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
+is still to come stays taken until the response returns, and that response is discarded.
+Entries are reused in order, so a new side-effecting read that needs this entry waits for
+the response. An event dropped by an early end can still hold the trailing fence in the
+cycle after it is dropped. Each NMI event among the dropped ones becomes pending again, in
 addition to any NMI already pending, up to three in all, so the lead takes each of them.
-STATUS.REPLAY is high from the resume until the end.
+
+STATUS.REPLAY is high from the resume until the end. It falls in the cycle in which the
+live lines and NMI reach the lead again, a fixed number of cycles after the event that
+completes the end:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 58 30 12
+
+   * - event
+     - counted from
+     - cycles
+   * - record E, in a lead cycle that also takes the last logged event
+     - its lead cycle
+     - 4
+   * - record E, otherwise
+     - its lead cycle
+     - 3
+   * - a read that takes the last retained entry after record E
+     - its AR handshake
+     - 3
+   * - a record off the logged path
+     - its lead cycle
+     - 4
+   * - record E + 64
+     - its lead cycle
+     - 3
+   * - a read that misses its retained entry
+     - the first cycle it is presented
+     - 3
+   * - the 64th cycle without progress at an event
+     - that cycle
+     - 2
+   * - nothing left at the resume
+     - the fall of ``halt_req``
+     - 2
 
 Resync
 ------
@@ -1419,8 +1470,8 @@ PSLVERR is raised, with read data 0 and no effect, for:
 - An address that is not mapped, or not a multiple of 4.
 - A write with ``apb_pstrb`` other than 4'b1111.
 - A write to a read-only register.
-- A write of an illegal value (CTRL.MODE = 3, LATENCY outside 8 to 256, WR_TIMEOUT outside
-  1 to 16383).
+- A write of an illegal value (CTRL.MODE = 3, a LATENCY word outside 8 to 256 or a
+  WR_TIMEOUT word outside 1 to 6, bits above the field included).
 
 .. list-table::
    :header-rows: 1
@@ -1606,8 +1657,9 @@ Fields
      - 3
      - ROLLBACK
      - RO
-     - From the rise of ``halt_req`` for a rollback until it falls. A resync halt taken over
-       by a rollback counts from its first cycle (see Resync).
+     - From the rise of ``halt_req`` for a rollback until it falls, or until the cycle after
+       ``safe_state`` rises. A resync halt taken over by a rollback counts from its first
+       cycle (see Resync).
    * - STATUS
      - 4
      - RESYNC
@@ -1723,11 +1775,10 @@ Reset
 The block has one clock domain and one reset. ``rst_n`` must be asserted together with the
 resets of both cores and of the interconnect, and must be low for at least one rising edge.
 
-While ``rst_n`` is low, every output holds its reset value, so no port accepts or completes
-a transfer. A reset in mid-traffic abandons everything: open transfers on every port get no
-response, every queue is emptied, stores not yet released are lost, a write in flight on
-the interconnect is forgotten, the logs and the shadow are cleared, and every register
-returns to its reset value, the safe state included.
+A reset in mid-traffic abandons everything: open transfers on every port get no response,
+every queue is emptied, stores not yet released are lost, a write in flight on the
+interconnect is forgotten, the logs and the shadow are cleared, and every register returns
+to its reset value, the safe state included.
 
 In the first cycle with ``rst_n`` high the AXI slaves and APB accept transfers, the commit
 ports are sampled, ``lead_fence_en`` is low, and the trailing fence still admits nothing
@@ -1744,8 +1795,8 @@ Where requests meet
    * - case
      - outcome
    * - lead read against a held or released store to the same word
-     - Merged. For each byte the youngest buffered store wins. A released store whose
-       response has not returned still merges. An answered store is already in memory.
+     - Merged. For each byte the youngest buffered store wins. A released store merges
+       until the cycle after its response returns.
    * - side-effecting read against an older side-effecting store
      - The read waits until that store has been verified, released and answered.
    * - two stores to one address
