@@ -1664,8 +1664,9 @@ Fields
      - 4
      - RESYNC
      - RO
-     - From the start of a resync drain until ``halt_req`` falls at its end. A rollback that
-       takes the resync over clears it from the rise of the rollback's ``halt_req``.
+     - From the start of a resync drain until ``halt_req`` falls at its end, or until the
+       cycle after ``safe_state`` rises. A rollback that takes the resync over clears it from
+       the rise of the rollback's ``halt_req``.
    * - STATUS
      - 5
      - REPLAY
