@@ -421,7 +421,9 @@ Presentation. A line reaches ``lead_irq`` through two synchronizer flops and one
 register, and line 4 is IRQ_STATUS.WERR. A synchronized NMI edge raises a two-bit pending
 count, which drops when the lead's NMI trap record appears on the lead commit port (seen
 through ``peek_rec``), so ``lead_nmi`` is low from the next cycle. An NMI trap taken during a
-replay never lowers the count, and NMI events dropped at an early replay end raise it. In
+replay never lowers the count, and NMI events dropped at the end of a replay raise it. An
+NMI trap on the commit port in the cycle in which the walk leaves the replay is walked as a
+new record in the next cycle, so it lowers the count again. In
 lockstep the lines and NMI are masked towards the lead while the log holds six or more
 entries, during a halt and during a replay. A lead that sleeps after a WFI and has seen a
 line or the NMI keeps them, and with the log nearly full the synchronizer raises
@@ -479,8 +481,9 @@ recovery sequencer. The walk sees a record one cycle after the lead commit port,
 event hold also checks the records on the commit port (``peek_rec``). A WFI with no event at
 its number, or a record S + 1 in the open step that is not the logged event, drops
 ``evt_hold`` at once, and the lead fence is open in the cycle after that record, as for the
-end of the replay that it causes. The lead fence request (``evt_hold``, ``evt_seq``) stops the lead at each
-kept event, and the same three steps deliver it. Both outcomes of the lead port in a cycle
+end of the replay that it causes. Such a record also keeps the lead's step 2 closed, so the
+lead is never driven an event that the end drops. The lead fence request (``evt_hold``,
+``evt_seq``) stops the lead at each kept event, and the same three steps deliver it. Both outcomes of the lead port in a cycle
 are prepared and the event-number compare only selects one, which keeps the fence path
 short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
 events raises the pending count again.

@@ -1307,8 +1307,10 @@ After a rollback both cores re-execute from the last verified state, and the lea
 what it did before. Let E be ``lead_last`` at the halt. During the replay:
 
 - The lead's live interrupt lines and NMI are masked. The lead fence stops the lead at each
-  logged event, and the event is delivered to the lead by the three steps above. The
-  trailing core gets the same events as in normal operation.
+  logged event, and the event is delivered to the lead by the three steps above. Step 2
+  does not open in a cycle in which a lead record on the port ends the replay early (see
+  below), so the lead is never driven an event that the end drops. The trailing core gets
+  the same events as in normal operation.
 - An NMI that the lead takes at a logged NMI event repeats one it took before the rollback,
   so its trap record takes no pending NMI.
 - Each lead side-effecting read is matched, in order, against the next retained entry. If
@@ -1326,13 +1328,18 @@ The replay ends early, counting one replay fault, when:
   S + 1 of a wake event.
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
-- The lead retires nothing for 64 consecutive cycles in which a logged event alone closes
-  its fence (no halt or limit) and every read accepted from it since the last flush has
-  retired its load-class record. This ends, for example, a replay in which the lead sleeps
+- The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
+  its fence, at S in step 1 or at S + 1 in step 2 (no halt or limit), and every read
+  accepted from it since the last flush has retired its load-class record. This ends, for example, a replay in which the lead sleeps
   at a wake event whose lines its mie no longer enables.
 
-A trap record that ends a replay early is logged as a new event. An NMI trap record of
-this kind takes no pending NMI.
+A trap record that ends a replay early is logged as a new event. Such a record is an IRQ
+trap, because the NMI reaches a replaying lead only in step 2 of a logged NMI event, whose
+NMI trap record stays on the logged path, or of a wake event with the NMI bit, at which the
+lead is in its NMI handler. An NMI trap record that appears on the lead port in the last
+cycle in which STATUS.REPLAY is high is new as well. Its NMI event is dropped with the rest
+and becomes pending again, and the trap record takes that pending NMI, so the lead takes
+each NMI once.
 
 These rules apply in both lockstep modes, so a change to detect-only during a replay
 leaves them in force.

@@ -153,27 +153,6 @@ module hlsc_irq_sync
   // The lead fence admits exactly S + 1 in the open step, so any record is that one
   assign lead_advance       = lstep_q == STEP_OPEN && lead_rec.peek_valid[0];
 
-  always_comb begin
-    lstep_next = lstep_q;
-    if (lstep_q == STEP_HOLD) begin
-      if (lead_pending && !halting && lead_rec.peek_last_seq == lead_evt.seq) begin
-        lstep_next = STEP_OPEN;
-      end
-    end else if (lead_advance) begin
-      lstep_next = STEP_HOLD;
-      if (!halting && lead_pending_after && lead_after.seq == lead_rec.peek_last_seq) begin
-        lstep_next = STEP_OPEN;
-      end
-    end
-
-    if (evt.walk_replay) begin
-      rptr_next = rptr_q + ptr_t'(lead_advance);
-    end else begin
-      rptr_next  = evt.tail_next;
-      lstep_next = STEP_HOLD;
-    end
-  end
-
   // LEAD LEAVING THE LOG
   // A record on the lead commit port that the walk will find off the logged path ends the
   // replay with that record, so the lead fence must already be open in the next cycle. The
@@ -211,6 +190,31 @@ module hlsc_irq_sync
         off_path = 1'b1;
       end
       if (lead_rec.peek_valid[s] && off_path) lead_leaving = 1'b1;
+    end
+  end
+
+  // A lead record that leaves the logged path ends the replay in the next cycle, and the
+  // entries that are left are dropped then. Step 2 stays closed, because a trap taken on it
+  // would count as replayed while its event is dropped and owed again.
+  always_comb begin
+    lstep_next = lstep_q;
+    if (lstep_q == STEP_HOLD) begin
+      if (lead_pending && !halting && !lead_leaving && lead_rec.peek_last_seq == lead_evt.seq) begin
+        lstep_next = STEP_OPEN;
+      end
+    end else if (lead_advance) begin
+      lstep_next = STEP_HOLD;
+      if (!halting && !lead_leaving && lead_pending_after &&
+          lead_after.seq == lead_rec.peek_last_seq) begin
+        lstep_next = STEP_OPEN;
+      end
+    end
+
+    if (evt.walk_replay) begin
+      rptr_next = rptr_q + ptr_t'(lead_advance);
+    end else begin
+      rptr_next  = evt.tail_next;
+      lstep_next = STEP_HOLD;
     end
   end
 
@@ -348,8 +352,10 @@ module hlsc_irq_sync
 
   assign nmi_edge = nmi_sync && !nmi_prev_q;
 
-  // In a replay the lead takes only delivered NMIs, which were owed before
-  assign nmi_taken = !evt.replay &&
+  // In a replay the lead takes only delivered NMIs, which were owed before. In the cycle the
+  // replay ends the records on the commit port are walked as new ones, and an NMI trap
+  // among them takes one that the end has made pending again.
+  assign nmi_taken = !evt.walk_replay &&
       ((lead_rec.peek_valid[0] && lead_rec.peek_rec[0].kind == KIND_TRAP &&
         lead_rec.peek_rec[0].trap_kind == TRAP_NMI) ||
        (lead_rec.peek_valid[1] && lead_rec.peek_rec[1].kind == KIND_TRAP &&

@@ -289,10 +289,11 @@ module hlsc_irq_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       full_hold |-> !replay_q && (!replay || replay_end));
 
-  // Outside a replay the hold only keeps a sleeping lead at its last record
+  // Outside a replay, and in the cycle it ends, the hold only keeps the lead at its last
+  // record
   a_evt_hold_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_hold && !replay_q |-> (!replay || replay_end) && evt_seq == lead_peek);
+      evt_hold && (!replay_q || dropping) |-> (!replay || replay_end) && evt_seq == lead_peek);
 
   // A lead record that logs an event holds the lead for the next cycle
   logic prev_wfi;
@@ -310,9 +311,10 @@ module hlsc_irq_sync_chk
       lockstep && !halting && !replay && !replay_q && port_event |->
       evt_hold && evt_seq == lead_peek);
 
+  // While the replay goes on, the hold is at the lead's next event
   a_evt_hold_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      evt_hold && replay_q && !flush
+      evt_hold && replay_q && !dropping && !flush
   ) |-> $past(
       evt_seq
   ) == lead_hold);
@@ -345,8 +347,9 @@ module hlsc_irq_sync_chk
       nmi_count_q
   ) - 1'b1);
 
+  // A trap on the port in the cycle the replay ends is walked as a new one
   a_nmi_kept_in_replay :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_q |-> !nmi_taken);
+  assert property (@(posedge clk) disable iff (!rst_n) replay_q && !dropping |-> !nmi_taken);
 
   // A lead that takes its last owed NMI sees lead_nmi low from the next cycle
   a_nmi_low_after_take :

@@ -34,6 +34,7 @@ sync_runs=(
   "nmi_mret_rollback 28  +cycles=1000 +case=nmi_wfi_rollback +handler_wfi=1 +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=200"
   "wake_read_detect   29  +cycles=1000 +case=wake_read_detect +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
   "wake_read_rollback 30  +cycles=1000 +case=wake_read_rollback +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
+  "nmi_after_irq      31  +cycles=1000 +case=nmi_after_irq +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
 )
 
 # directed cases of the replay bench, with the recovery sequencer
@@ -44,6 +45,7 @@ replay_runs=(
   "asleep_detect  1  +case=asleep_detect"
   "slow_read      1  +case=slow_read"
   "read_miss      1  +case=read_miss"
+  "nmi_idle       1  +case=nmi_idle"
 )
 
 mkdir -p "$build"

@@ -8,6 +8,8 @@ module tb_irq_replay;
   localparam logic [XLEN-1:0] INSN_OTHER = 32'h0000_0013;
   localparam logic [XLEN-1:0] INSN_LOAD = 32'h0000_2083;
   localparam logic [XLEN-1:0] INSN_WFI = 32'h1050_0073;
+  localparam logic [XLEN-1:0] INSN_MRET = 32'h3020_0073;
+  localparam int unsigned HANDLER = 4;  // records of an NMI handler before its MRET
 
   // SETTINGS
   string       scenario;
@@ -35,10 +37,15 @@ module tb_irq_replay;
   logic [          1:0]               lead_valid;
   logic [          1:0][    XLEN-1:0] lead_insn;
   logic [          1:0][    XLEN-1:0] lead_pc;
+  logic [          1:0]               lead_trap;
+  logic [          1:0][    XLEN-1:0] lead_cause;
   logic [          1:0]               trail_valid;
   logic [          1:0][    XLEN-1:0] trail_insn;
   logic [          1:0][    XLEN-1:0] trail_pc;
+  logic [          1:0]               trail_trap;
+  logic [          1:0][    XLEN-1:0] trail_cause;
   logic [IRQ_EXT_W-1:0]               irq_in;
+  logic                               nmi_in;
   logic [    IRQ_W-1:0]               lead_irq;
   logic                               lead_nmi;
   logic [    IRQ_W-1:0]               trail_irq;
@@ -77,8 +84,8 @@ module tb_irq_replay;
       .cmt_csr_we  ('0),
       .cmt_csr_addr('0),
       .cmt_csr_val ('0),
-      .cmt_trap    ('0),
-      .cmt_cause   ('0),
+      .cmt_trap    (lead_trap),
+      .cmt_cause   (lead_cause),
       .cmt_mtval   ('0),
       .cmt_mstatus ('0),
       .cfg         (cfg_bus),
@@ -106,8 +113,8 @@ module tb_irq_replay;
       .cmt_csr_we  ('0),
       .cmt_csr_addr('0),
       .cmt_csr_val ('0),
-      .cmt_trap    ('0),
-      .cmt_cause   ('0),
+      .cmt_trap    (trail_trap),
+      .cmt_cause   (trail_cause),
       .cmt_mtval   ('0),
       .cmt_mstatus ('0),
       .cfg         (cfg_bus),
@@ -122,7 +129,7 @@ module tb_irq_replay;
       .cfg            (cfg_bus),
       .rcv            (rcv_bus),
       .irq_in         (irq_in),
-      .nmi_in         (1'b0),
+      .nmi_in         (nmi_in),
       .lead_rec       (lead_rec),
       .trail_rec      (trail_rec),
       .verify         (verify_bus),
@@ -172,6 +179,8 @@ module tb_irq_replay;
   logic read_miss;  // that read misses its retained entry
   logic miss_read_q;  // registered as in the load replicator
   logic [SEQ_W-1:0] verified;
+  logic [1:0] verify_valid;
+  hlsc_rec_t [1:0] verify_rec;
   logic [TS_W-1:0] now;
 
   assign cfg_bus.cfg.mode       = mode;
@@ -208,8 +217,8 @@ module tb_irq_replay;
   end
   assign shadow_bus.next_seq = verified + 1'b1;
   assign shadow_bus.last_seq = verified;
-  assign verify_bus.valid    = '0;
-  assign verify_bus.rec      = '0;
+  assign verify_bus.valid    = verify_valid;
+  assign verify_bus.rec      = verify_rec;
   assign time_bus.now        = now;
 
   always_ff @(posedge clk) begin
@@ -226,7 +235,8 @@ module tb_irq_replay;
 
   // CORE SCRIPTS
   // One record a cycle under the fence. A WFI sleeps until a line arrives that the core
-  // enables, and a load waits for its read, presented in the cycle it is reached.
+  // enables, and a load waits for its read, presented in the cycle it is reached. The NMI
+  // is taken at a boundary outside the NMI handler, which runs HANDLER records and an MRET.
   typedef struct {
     logic [SEQ_W-1:0] next_seq;
     bit               sleeping;
@@ -234,6 +244,8 @@ module tb_irq_replay;
     bit               read_open;
     int               read_wait;
     int               halt_age;
+    bit               in_nmi;
+    int               handler_left;
   } core_t;
 
   core_t lead;
@@ -251,11 +263,15 @@ module tb_irq_replay;
 
   function automatic void core_step(
       ref core_t c, input logic fence_en, input logic [SEQ_W-1:0] fence_seq,
-      input logic [IRQ_W-1:0] irq, input logic halt_req, input bit stop, output logic [1:0] valid,
-      output logic [1:0][XLEN-1:0] insn, output logic [1:0][XLEN-1:0] pc, output bit read_req);
+      input logic [IRQ_W-1:0] irq, input logic nmi, input logic halt_req, input bit stop,
+      output logic [1:0] valid, output logic [1:0][XLEN-1:0] insn,
+      output logic [1:0][XLEN-1:0] pc, output logic [1:0] trap,
+      output logic [1:0][XLEN-1:0] cause, output bit read_req);
     valid    = '0;
     insn     = '0;
     pc       = '0;
+    trap     = '0;
+    cause    = '0;
     read_req = 1'b0;
     if (halt_req) begin
       c.sleeping = 1'b0;
@@ -263,10 +279,37 @@ module tb_irq_replay;
     end
     if (stop) return;
     if (c.sleeping) begin
-      if (c.wake_enabled && irq != '0) c.sleeping = 1'b0;
+      if ((c.wake_enabled && irq != '0) || nmi) c.sleeping = 1'b0;
       else return;
     end
     if (fence_en && !seq_at_or_before(c.next_seq, fence_seq)) return;
+
+    // NMI and its handler
+    if (!c.read_open && nmi && !c.in_nmi) begin
+      valid[0]       = 1'b1;
+      insn[0]        = INSN_OTHER;
+      pc[0]          = {16'h0, c.next_seq};
+      trap[0]        = 1'b1;
+      cause[0]       = NMI_CAUSE;
+      c.in_nmi       = 1'b1;
+      c.handler_left = HANDLER;
+      c.next_seq     = c.next_seq + 1'b1;
+      return;
+    end
+    if (c.in_nmi) begin
+      valid[0] = 1'b1;
+      pc[0]    = {16'h0, c.next_seq};
+      if (c.handler_left > 0) begin
+        insn[0] = INSN_OTHER;
+        c.handler_left--;
+      end else begin
+        insn[0]  = INSN_MRET;
+        c.in_nmi = 1'b0;
+      end
+      c.next_seq = c.next_seq + 1'b1;
+      return;
+    end
+
     if (insn_of(c.next_seq) == INSN_LOAD) begin
       if (!c.read_open) begin
         c.read_open = 1'b1;
@@ -304,6 +347,12 @@ module tb_irq_replay;
   longint miss_cycle;
   logic [SEQ_W-1:0] miss_hold;  // the lead fence expected in the cycle of the miss
   longint lead_cycle[int];
+  hlsc_rec_t lead_hist[int];  // what the verification reports for each lead record
+  int lead_nmis;
+  int trail_nmis;
+  logic [SEQ_W-1:0] stall_after;  // a replaying lead stalls after retiring this record
+  int stall_cycles;
+  int stall_left;
 
   function automatic void fail(string text);
     errors++;
@@ -315,7 +364,10 @@ module tb_irq_replay;
     logic [1:0]           valid;
     logic [1:0][XLEN-1:0] insn;
     logic [1:0][XLEN-1:0] pc;
+    logic [1:0]           trap;
+    logic [1:0][XLEN-1:0] cause;
     bit                   read_req;
+    bit                   stop;
     @(negedge clk);
     cycle++;
 
@@ -349,18 +401,32 @@ module tb_irq_replay;
         lead_last      = lead.next_seq - 1'b1;
         trail_last     = trail.next_seq - 1'b1;
         lead.read_open = 1'b0;
+        // Every rollback of these cases returns to a point outside the NMI handler
+        lead.in_nmi    = 1'b0;
+        trail.in_nmi   = 1'b0;
       end
     end
 
     // Retirements under the fences of this cycle
-    core_step(lead, lead_fence_en, lead_fence_seq, lead_irq, lead_halt_req, lead_stop, valid, insn,
-              pc, read_req);
+    stop = lead_stop || stall_left > 0;
+    if (stall_left > 0) stall_left--;
+    core_step(lead, lead_fence_en, lead_fence_seq, lead_irq, lead_nmi, lead_halt_req, stop, valid,
+              insn, pc, trap, cause, read_req);
     lead_valid = valid;
     lead_insn  = insn;
     lead_pc    = pc;
+    lead_trap  = trap;
+    lead_cause = cause;
     if (valid[0]) begin
       lead_last = pc[0][SEQ_W-1:0];
       lead_cycle[int'(lead_last)] = cycle;
+      lead_hist[int'(lead_last)] = '0;
+      lead_hist[int'(lead_last)].seq = lead_last;
+      lead_hist[int'(lead_last)].kind = trap[0] ? KIND_TRAP : insn[0] == INSN_MRET ? KIND_MRET :
+          KIND_OTHER;
+      lead_hist[int'(lead_last)].trap_kind = trap[0] ? TRAP_NMI : TRAP_NONE;
+      if (trap[0]) lead_nmis++;
+      if (rcv_bus.replay && lead_last == stall_after) stall_left = stall_cycles;
     end
     lead_read = read_req;
 
@@ -380,21 +446,29 @@ module tb_irq_replay;
       fail($sformatf("lead fence closed %0d cycles after the missed read", cycle - miss_cycle));
     end
 
-    core_step(trail, trail_fence_en, trail_fence_seq, trail_irq, trail_halt_req, 1'b0, valid, insn,
-              pc, read_req);
+    core_step(trail, trail_fence_en, trail_fence_seq, trail_irq, trail_nmi, trail_halt_req, 1'b0,
+              valid, insn, pc, trap, cause, read_req);
     trail_valid = valid;
     trail_insn  = insn;
     trail_pc    = pc;
+    trail_trap  = trap;
+    trail_cause = cause;
     if (valid[0]) trail_last = pc[0][SEQ_W-1:0];
+    if (trap[0]) trail_nmis++;
 
     // Verification follows the trailing core some records behind, unless frozen, and
     // catches up in a resync drain
+    verify_valid = '0;
+    verify_rec   = '0;
     if (!freeze && !lead_halt_req && (seq_before(
             verified + SEQ_W'(12), trail_last
         ) || (rcv_bus.drain && seq_before(
             verified, trail_last
         )))) begin
-      verified = verified + 1'b1;
+      verified        = verified + 1'b1;
+      verify_valid[0] = 1'b1;
+      if (lead_hist.exists(int'(verified))) verify_rec[0] = lead_hist[int'(verified)];
+      verify_rec[0].seq = verified;
     end
     now = now + 1'b1;
     rollback_pulse = 1'b0;
@@ -608,6 +682,70 @@ module tb_irq_replay;
     if (!seq_before(base + SEQ_W'(8), lead_last)) fail("the lead did not run after the replay");
   endtask
 
+  // nmi_idle: the lead takes an NMI (event at S), and a rollback returns to a point before
+  // S. The replaying lead retires S and then stalls for a number of cycles at step 2 of the
+  // event, swept across the replay progress bound, so that its NMI trap comes before, in or
+  // after the cycle in which the bound ends the replay. Each round must give exactly one
+  // NMI trap to each core after the rollback, and leave no NMI pending.
+  task automatic case_nmi_idle();
+    logic [SEQ_W-1:0] event_at;
+    int               lead_before;
+    int               trail_before;
+    int               guard;
+    run(40);
+    for (int stall = BOUND - 8; stall <= BOUND + 6; stall++) begin
+      // NMI taken with verification stopped, so that the rollback returns before it
+      freeze      = 1'b1;
+      lead_before = lead_nmis;
+      run(3);
+      nmi_in = 1'b1;
+      run(3);
+      nmi_in = 1'b0;
+      guard  = 0;
+      while (lead_nmis == lead_before && guard < 50) begin
+        tick();
+        guard++;
+      end
+      if (lead_nmis == lead_before) begin
+        fail("the lead did not take the NMI");
+        return;
+      end
+      event_at = lead_last - 1'b1;
+      guard    = 0;
+      while (!seq_before(event_at + SEQ_W'(HANDLER + 2), trail_last) && guard < 200) begin
+        tick();
+        guard++;
+      end
+
+      // Replay with the lead held after S
+      lead_before  = lead_nmis;
+      trail_before = trail_nmis;
+      stall_after  = event_at;
+      stall_cycles = stall;
+      rollback();
+      wait_for_replay_end(400);
+      stall_after = '1;
+      run(150);
+      if (lead_nmis - lead_before != 1 || trail_nmis - trail_before != 1) begin
+        fail($sformatf(
+             "stall %0d: %0d NMI traps of the lead and %0d of the trailing core, expected 1 each",
+             stall,
+             lead_nmis - lead_before,
+             trail_nmis - trail_before
+             ));
+      end
+      if (lead_nmi || u_irq_sync.nmi_count_q != '0) begin
+        fail($sformatf("stall %0d: an NMI is still pending", stall));
+      end
+      $display("stall %0d: event at %0d, replay ended in cycle %0d at record %0d, %0d faults",
+               stall, event_at, replay_end_cycle, replay_end_last, replay_faults);
+
+      // A resync empties the log for the next round
+      freeze = 1'b0;
+      resync();
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("case=%s", scenario)) scenario = "far";
@@ -626,8 +764,16 @@ module tb_irq_replay;
     verified         = '1;
     now              = '0;
     irq_in           = '0;
-    lead             = '{next_seq: '0, wake_enabled: 1'b1, default: 0};
-    trail            = '{next_seq: '0, wake_enabled: 1'b1, default: 0};
+    nmi_in           = 1'b0;
+    lead_nmis        = 0;
+    trail_nmis       = 0;
+    stall_after      = '1;
+    stall_cycles     = 0;
+    stall_left       = 0;
+    verify_valid     = '0;
+    verify_rec       = '0;
+    lead             = '{next_seq: '0, wake_enabled: 1'b1, in_nmi: 1'b0, default: 0};
+    trail            = '{next_seq: '0, wake_enabled: 1'b1, in_nmi: 1'b0, default: 0};
     wfi_at           = '1;
     lead_stop        = 1'b0;
     freeze           = 1'b0;
@@ -643,9 +789,13 @@ module tb_irq_replay;
     lead_valid       = '0;
     lead_insn        = '0;
     lead_pc          = '0;
+    lead_trap        = '0;
+    lead_cause       = '0;
     trail_valid      = '0;
     trail_insn       = '0;
     trail_pc         = '0;
+    trail_trap       = '0;
+    trail_cause      = '0;
     lead_halted      = 1'b0;
     trail_halted     = 1'b0;
     rst_n            = 1'b0;
@@ -659,6 +809,7 @@ module tb_irq_replay;
       "asleep_detect": case_asleep(1'b1, 1'b0);
       "slow_read": case_asleep(1'b0, 1'b1);
       "read_miss": case_read_miss();
+      "nmi_idle": case_nmi_idle();
       default: $fatal(1, "unknown case %s", scenario);
     endcase
 

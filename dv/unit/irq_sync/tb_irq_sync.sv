@@ -12,6 +12,7 @@ module tb_irq_sync;
   int unsigned rb_period;  // mean cycles between rollbacks, 0 for none
   int unsigned trail_stall;  // percent of cycles in which the trailing core retires nothing
   int unsigned lead_stall;
+  int          lead_width;  // most records the lead retires in a cycle
   int unsigned line_idle;  // mean cycles a device line stays low
   int unsigned nmi_period;  // mean cycles between NMI requests, 0 for none
   int unsigned handler_max;
@@ -529,7 +530,7 @@ module tb_irq_sync;
     trail_rec.last_seq = trail_last;
 
     // Lead
-    width = (pick(100) < lead_stall) ? 0 : 1 + pick(2);
+    width = (pick(100) < lead_stall) ? 0 : 1 + pick(lead_width);
     if (lead_stop || flush || seq_load) width = 0;
     lead.step(lead_irq, lead_nmi, lead_fence_en, lead_fence_seq, width, items, snaps);
     lead_took_nmi = 1'b0;
@@ -1414,6 +1415,99 @@ module tb_irq_sync;
     trail.wfi_period = 41;
   endtask
 
+  // NMI AT THE FIRST BOUNDARY OF AN IRQ HANDLER
+  // The lead takes an IRQ on line 0 and the NMI at the first record of its handler. After a
+  // rollback to a point before the IRQ both cores keep interrupts disabled at its number, so
+  // the replaying lead leaves the logged path there and the NMI event after it is dropped.
+  // The lead must then take that NMI once, as a new one, and so must the trailing core.
+  task automatic nmi_after_irq_test();
+    logic [SEQ_W-1:0] irq_at;
+    int               lead_before;
+    int               trail_before;
+    int               guard;
+    bit               found;
+    lead.exc_period   = 0;
+    trail.exc_period  = 0;
+    lead.wfi_period   = 0;
+    trail.wfi_period  = 0;
+    lead.handler_min  = 10;
+    trail.handler_min = 10;
+    repeat (200) tick(1'b1);
+
+    // The lead stops after the IRQ trap until the NMI is presented
+    lead_width    = 1;
+    line[0]       = 1'b1;
+    line_since[0] = cycle;
+    line_clear[0] = -1;
+    guard         = 0;
+    found         = 1'b0;
+    while (!found && guard < 400) begin
+      tick(1'b1);
+      foreach (lead_commit[k]) begin
+        if (lead_commit[k].kind == KIND_TRAP && lead_commit[k].trap_kind == TRAP_IRQ) begin
+          found  = 1'b1;
+          irq_at = lead_commit[k].seq;
+        end
+      end
+      guard++;
+    end
+    if (!found) begin
+      fail("the lead did not take the IRQ");
+      return;
+    end
+    lead_stop     = 1'b1;
+    line_clear[0] = cycle + 3;
+    pulse_nmi();
+    guard = 0;
+    while (!lead_nmi && guard < 10) begin
+      tick(1'b1);
+      guard++;
+    end
+    lead_stop  = 1'b0;
+    lead_width = 2;
+    repeat (4) tick(1'b1);
+    if (!lead_hist.exists(int'(irq_at + 1'b1)) ||
+        lead_hist[int'(irq_at+1'b1)].kind != KIND_TRAP ||
+        lead_hist[int'(irq_at+1'b1)].trap_kind != TRAP_NMI) begin
+      fail("the lead did not take the NMI at the first record of its IRQ handler");
+      return;
+    end
+
+    // Rollback, and interrupts disabled at the IRQ in both cores
+    if (!seq_before(verified_last, irq_at)) fail("the IRQ was verified before the rollback");
+    lead_before = lead_nmis;
+    rollback();
+    trail_before                 = trail_nmis_taken;
+    lead.masked[int'(irq_at)]    = 1'b1;
+    trail.masked[int'(irq_at)]   = 1'b1;
+    force_diverge                = 1'b1;
+    change_pending               = 1'b1;
+    change_seq                   = irq_at;
+    guard                        = 0;
+    while (guard < 2000) begin
+      tick(1'b1);
+      watch_replay();
+      guard++;
+    end
+    if (lead_nmis - lead_before != 1 || trail_nmis_taken - trail_before != 1) begin
+      fail($sformatf(
+           "%0d NMI traps of the lead and %0d of the trailing core after the rollback, expected 1",
+           lead_nmis - lead_before,
+           trail_nmis_taken - trail_before
+           ));
+    end
+    if (replays_early != 1) fail($sformatf("%0d early replay ends, expected 1", replays_early));
+    $display("IRQ at %0d, NMI at %0d, %0d rollbacks", irq_at, irq_at + 1'b1, rollbacks);
+
+    align_cores();
+    lead.exc_period   = 97;
+    trail.exc_period  = 97;
+    lead.wfi_period   = 41;
+    trail.wfi_period  = 41;
+    lead.handler_min  = 2;
+    trail.handler_min = 2;
+  endtask
+
   // WFI AFTER WFI WITH A LINE HIGH
   // Interrupts are disabled in the program, a line stays high and every record of a stretch
   // is a WFI, so the lead wakes at once after each one and every record adds a wake event.
@@ -1518,6 +1612,7 @@ module tb_irq_sync;
     if (!$value$plusargs("rollback=%d", rb_period)) rb_period = 1500;
     if (!$value$plusargs("stall=%d", trail_stall)) trail_stall = 30;
     if (!$value$plusargs("lead_stall=%d", lead_stall)) lead_stall = 10;
+    lead_width = 2;
     if (!$value$plusargs("line_idle=%d", line_idle)) line_idle = 400;
     if (!$value$plusargs("nmi=%d", nmi_period)) nmi_period = 2500;
     if (!$value$plusargs("handler=%d", handler_max)) handler_max = 6;
@@ -1553,6 +1648,7 @@ module tb_irq_sync;
       "nmi_wfi_rollback": fork nmi_wfi_test(1'b1); join
       "wfi_chain": fork wfi_chain_test(); join
       "wake_read_detect": fork wake_read_test(1'b0); join
+      "nmi_after_irq": fork nmi_after_irq_test(); join
       "wake_read_rollback": fork wake_read_test(1'b1); join
       default: $fatal(1, "unknown case %s", scenario);
     endcase
