@@ -426,7 +426,11 @@ NMI trap on the commit port in the cycle in which the walk leaves the replay is 
 new record in the next cycle, so it lowers the count again. In
 lockstep the lines and NMI are masked towards the lead while the log holds six or more
 entries, during a halt and during a replay. A lead that sleeps after a WFI and has seen a
-line or the NMI keeps them, and with the log nearly full the synchronizer raises
+line or the NMI keeps them. The synchronizer ORs the lines and NMI seen since the WFI
+(``walk_sleep`` and ``walk_nmi`` from the log, or only those of this cycle for a WFI on the
+commit port) into ``lead_irq`` and ``lead_nmi`` until the record after the WFI appears on
+the commit port, so a line that falls at ``irq_in`` is still presented at that boundary.
+With the log nearly full the synchronizer raises
 ``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer holds the lead at its
 last record until verification frees entries. The same request is raised for one cycle
 after every lead record that logs an event (``event_hold``, from the records on the lead

@@ -812,9 +812,12 @@ log holds 6 or more of its 8 entries, while a replay runs, and while ``halt_req`
 The halt mask holds ``lead_irq`` and ``lead_nmi`` low from the cycle after ``halt_req``
 rises to the cycle in which it falls, so a line that stays high through a halt reaches the
 lead only after it. A lead that has retired a WFI, has not retired the record after it,
-and has seen a line or the NMI since the cycle of the WFI record keeps its lines and NMI,
-so that none drops between its wake and its next boundary. The lead fence holds such a
-lead instead while the log holds 6 or more entries (see Fences).
+and has seen a line or the NMI since the cycle of the WFI record keeps every line and the
+NMI that it has seen since then, so that none drops between its wake and its next
+boundary. They stay high on ``lead_irq`` and ``lead_nmi`` even when the line falls at
+``irq_in``, up to and including the cycle in which the record after the WFI retires, unless
+the halt or replay mask holds them low. The log mask does not apply to them, and the lead
+fence holds such a lead instead while the log holds 6 or more entries (see Fences).
 
 A synchronized rising edge of ``nmi_in`` makes an NMI pending for the lead, and
 ``lead_nmi`` is driven while one is pending, under the same masks. An NMI trap record of
@@ -954,9 +957,9 @@ Lead record 101 has D = 12 + 1 + 16 = 29, so trailing record 101 was due by cycl
 tightest case has the lead retire S and S + 1 in one cycle e and the trailing core retire S
 in e + L - 2. Then d = e + L - 1, and S + 1 meets its cut-off in the last allowed cycle.
 
-Wake events rely on level interrupts that stay asserted until software clears them. A line
-that drops by itself between the lead's wake and its next boundary can make the trailing
-core trap where the lead did not, which is detected as a compare fault.
+Because a sleeping lead keeps what it has seen (see Lead presentation), the lines of a wake
+event are exactly those the lead saw in the cycle of record S + 1, also for a line that
+drops by itself before the lead reaches that boundary.
 
 Split mode
 ~~~~~~~~~~

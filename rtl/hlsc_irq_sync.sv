@@ -339,6 +339,10 @@ module hlsc_irq_sync
   nmi_cnt_t             nmi_count_next;
   logic                 trail_latch_next;
   logic                 trail_nmi_taken;
+  logic                 port_wfi;
+  logic                 wake_wfi;
+  logic     [IRQ_W-1:0] wake_lines;
+  logic                 wake_nmi;
   logic                 wake_window;
   logic                 replay_masked;
   logic                 lead_masked;
@@ -379,12 +383,29 @@ module hlsc_irq_sync
 
   assign trail_latch_next = !lockstep && (nmi_edge || (trail_latch_q && !trail_nmi_taken));
 
-  // A lead that sleeps after a WFI and has already seen a line may wake at any time. Its
-  // lines are not masked for a nearly full log until its next record, because a line
-  // that drops before that boundary would let the trailing core trap where the lead did
-  // not. While the log is nearly full the lead fence holds such a lead instead.
-  assign wake_window = evt.walk_wfi &&
-      ((evt.walk_sleep | lead_irq_q) != '0 || evt.walk_nmi || lead_nmi_q);
+  // WAKE WINDOW
+  // A lead that has retired a WFI and has seen a line or the NMI since may wake at any time.
+  // It keeps what it has seen, unmasked for a nearly full log, until the record after the
+  // WFI, because a line that drops before that boundary would let the trailing core trap
+  // where the lead did not. While the log is nearly full the lead fence holds such a lead
+  // instead. The window is taken after the records on the commit port, which the walk only
+  // sees in the next cycle.
+  assign port_wfi = lead_rec.peek_valid[1] ? lead_rec.peek_rec[1].kind == KIND_WFI :
+      lead_rec.peek_rec[0].kind == KIND_WFI;
+
+  always_comb begin
+    if (lead_rec.peek_valid[0]) begin
+      wake_wfi   = lockstep && port_wfi;
+      wake_lines = lead_irq_q;
+      wake_nmi   = lead_nmi_q;
+    end else begin
+      wake_wfi   = evt.walk_wfi;
+      wake_lines = evt.walk_sleep | lead_irq_q;
+      wake_nmi   = evt.walk_nmi || lead_nmi_q;
+    end
+  end
+
+  assign wake_window = wake_wfi && (wake_lines != '0 || wake_nmi);
   assign replay_masked = halting || evt.walk_replay || (rcv.replay && !rcv.replay_end);
   assign lead_masked = replay_masked || (evt.nearly_full && !wake_window);
 
@@ -413,6 +434,10 @@ module hlsc_irq_sync
       lead_nmi_next  = nmi_count_next != '0 && !lead_masked;
       trail_irq_next = '0;
       trail_nmi_next = 1'b0;
+      if (wake_window && !replay_masked) begin
+        lead_irq_next = lead_irq_next | wake_lines;
+        lead_nmi_next = lead_nmi_next || wake_nmi;
+      end
       if (lstep_next == STEP_OPEN && !rcv.flush) begin
         // A wake event drives its lines, and the NMI as well when the lead saw it asleep
         if (lead_next_kind == EVT_NMI) lead_nmi_next = 1'b1;

@@ -75,6 +75,8 @@ package irq_sync_tb_pkg;
     int    read_wait;      // cycles a load waits for its read once presented, 0 retires at once
     bit    read_open;
     int    read_left;
+    int    wake_delay;     // cycles from a wake to the next boundary
+    int    wake_left;
 
     function new(string name);
       this.name   = name;
@@ -84,6 +86,7 @@ package irq_sync_tb_pkg;
       handler_max = 6;
       nmi_wfi_at  = 0;
       read_wait   = 0;
+      wake_delay  = 0;
       reset();
     endfunction
 
@@ -96,12 +99,14 @@ package irq_sync_tb_pkg;
       arch.nmi_wfi_left = 0;
       sleeping          = 1'b0;
       read_open         = 1'b0;
+      wake_left         = 0;
     endfunction
 
     function void load(arch_t state);
       arch      = state;
       sleeping  = 1'b0;
       read_open = 1'b0;
+      wake_left = 0;
     endfunction
 
     // Interrupts are enabled outside handlers, except in one quarter of the code
@@ -112,18 +117,6 @@ package irq_sync_tb_pkg;
     function void push_frame(logic [SEQ_W-1:0] n, int salt);
       arch.left[arch.frames] = handler_min + int'(mix(n, salt) % handler_max);
       arch.frames++;
-    endfunction
-
-    // A WFI of ordinary code within the next count records
-    function bit wfi_ahead(int count);
-      for (int k = 0; k < count; k++) begin
-        logic [SEQ_W-1:0] n;
-        n = arch.next_seq + SEQ_W'(k);
-        if (inserted.exists(int'(n)) || (wfi_period != 0 && mix(n, 3) % wfi_period == 0)) begin
-          return 1'b1;
-        end
-      end
-      return 1'b0;
     endfunction
 
     function bit ordinary_wfi(logic [SEQ_W-1:0] n);
@@ -211,8 +204,16 @@ package irq_sync_tb_pkg;
       out   = {};
       snaps = {};
       if (sleeping) begin
-        if (irq != '0 || nmi) sleeping = 1'b0;
-        else return;
+        if (irq != '0 || nmi) begin
+          sleeping  = 1'b0;
+          wake_left = wake_delay;
+        end else begin
+          return;
+        end
+      end
+      if (wake_left > 0) begin
+        wake_left--;
+        return;
       end
       for (int k = 0; k < width; k++) begin
         if (fence_en && !seq_at_or_before(arch.next_seq, fence_seq)) break;

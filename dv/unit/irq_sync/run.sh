@@ -35,6 +35,8 @@ sync_runs=(
   "wake_read_detect   29  +cycles=1000 +case=wake_read_detect +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
   "wake_read_rollback 30  +cycles=1000 +case=wake_read_rollback +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
   "nmi_after_irq      31  +cycles=1000 +case=nmi_after_irq +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=120"
+  "wake_pulse         32  +cycles=1000 +case=wake_pulse +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=32"
+  "wake_pulse_masked  33  +cycles=1000 +case=wake_pulse_masked +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=32"
 )
 
 # directed cases of the replay bench, with the recovery sequencer

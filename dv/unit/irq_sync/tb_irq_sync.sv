@@ -186,6 +186,7 @@ module tb_irq_sync;
   int late_events;  // records after an event record at its cut-off, late by one cycle
   int delivered_next;  // the last S + 1 the trailing core retired
   int same_cycle_events;
+  int keep_checks;  // cycles in which a lead after its WFI had to keep what it saw
   longint nmi_rise_cycle;
   bit nmi_taken_prev;
   bit nmi_owed_more;  // a directed case owes the lead a further NMI
@@ -371,6 +372,9 @@ module tb_irq_sync;
 
   // CHECKS ON THE OUTPUTS OF THIS CYCLE
   task automatic check_outputs();
+    bit               keep_open;
+    logic [IRQ_W-1:0] keep_lines;
+    bit               keep_nmi;
     // Event reports
     if (ctl_bus.evt_valid != (expect_evt.size() != 0)) begin
       fail($sformatf(
@@ -393,12 +397,38 @@ module tb_irq_sync;
            ));
     end
 
-    // Lead lines masked while the log is nearly full, except for a lead that sleeps
-    // after a WFI and has seen a line already. The occupancy is read from the design,
-    // because the model does not follow verification entry by entry.
+    // A lead that has retired a WFI and not the record after it keeps every line and the NMI
+    // it has seen since the WFI record, outside a halt and a replay. The records of the last
+    // cycle count, as the design takes them from the commit port.
+    if (lead_commit.size() != 0) begin
+      keep_open  = lead_commit[$].kind == KIND_WFI && mode != MODE_SPLIT;
+      keep_lines = lines_prev;
+      keep_nmi   = nmi_prev;
+    end else begin
+      keep_open  = wfi_open;
+      keep_lines = wfi_lines | lines_prev;
+      keep_nmi   = wfi_nmi || nmi_prev;
+    end
+    keep_open = keep_open && (keep_lines != '0 || keep_nmi);
+    if (keep_open && mode != MODE_SPLIT && !busy && !replay) begin
+      keep_checks++;
+      if ((lead_irq & keep_lines) != keep_lines || (keep_nmi && !lead_nmi)) begin
+        fail($sformatf(
+             "lead lines %b and NMI %0b after its WFI at %0d, it has seen %b and %0b",
+             lead_irq,
+             lead_nmi,
+             wfi_seq,
+             keep_lines,
+             keep_nmi
+             ));
+      end
+    end
+
+    // Lead lines masked while the log is nearly full, except for such a lead. The occupancy
+    // is read from the design, because the model does not follow verification entry by
+    // entry.
     if (mode != MODE_SPLIT && u_dut.lstep_q == 1'b0 &&
-        4'(u_dut.u_log.tail_q - u_dut.u_log.head_q) >= 4'(EVT_MASK_AT) &&
-        !(wfi_open && ((wfi_lines | lines_prev) != '0 || nmi_prev))) begin
+        4'(u_dut.u_log.tail_q - u_dut.u_log.head_q) >= 4'(EVT_MASK_AT) && !keep_open) begin
       full_cycles++;
       if (lead_irq != '0 || lead_nmi) fail("lead lines presented with the log nearly full");
     end
@@ -606,7 +636,6 @@ module tb_irq_sync;
                "trailing record %s, lead record %s", item_str(items[k]), item_str(lead_hist[n])));
         end else begin
           if (cycle - lead_cycle[n] > max_lag) max_lag = int'(cycle - lead_cycle[n]);
-          if (items[k].kind == KIND_TRAP && items[k].trap_kind != TRAP_EXC) deliveries++;
           if (items[k].kind == KIND_TRAP && items[k].trap_kind == TRAP_NMI) trail_nmis_taken++;
           // A trailing core that is at most L - 2 cycles behind on one record must meet
           // the cut-off on the next, also where the next one is a delivered interrupt
@@ -675,6 +704,7 @@ module tb_irq_sync;
           void'(todo_late.pop_front());
           void'(todo_nmi.pop_front());
           delivered_next = n;
+          deliveries++;
         end else if (todo_valid && trail_todo.size() != 0 && seq_before(
                 trail_todo[0].seq + 1'b1, items[k].seq
             )) begin
@@ -726,17 +756,12 @@ module tb_irq_sync;
   endtask
 
   // DEVICES
+  // A line drops when its time comes, also while the lead sleeps or wakes after a WFI,
+  // which the synchronizer must bridge to the lead's next boundary.
   task automatic drive_devices(bit quiet);
-    bit lead_waking;
-    // A line may not drop between a wake of the lead and its next boundary, because the
-    // trailing core would then trap where the lead did not (a compare fault by design).
-    // The synchronizer delays a drop by three cycles, so the device also keeps its line
-    // while a WFI is a few records ahead of the lead.
-    lead_waking = lead.sleeping || lead.wfi_ahead(8) ||
-        (lead_hist.exists(int'(lead_last)) && lead_hist[int'(lead_last)].kind == KIND_WFI);
     for (int i = 0; i < IRQ_W; i++) begin
       if (line[i]) begin
-        if (line_clear[i] >= 0 && cycle >= line_clear[i] && !lead_waking) begin
+        if (line_clear[i] >= 0 && cycle >= line_clear[i]) begin
           line[i]       = 1'b0;
           line_clear[i] = -1;
         end else if (cycle - line_since[i] > 4000 && !busy && !replay) begin
@@ -1508,6 +1533,72 @@ module tb_irq_sync;
     trail.handler_min = 2;
   endtask
 
+  // LINE PULSE WAKES A SLEEPING LEAD
+  // The lead sleeps at a WFI, line 0 is high at irq_in for two cycles only, and the lead
+  // reaches its next boundary three cycles after it wakes. The lead must still see the line
+  // there, so with interrupts enabled it takes the IRQ, and the trailing core with it.
+  // With them disabled both cores wake without a trap.
+  task automatic wake_pulse_test(bit enabled);
+    logic [SEQ_W-1:0] wfi_at;
+    int               guard;
+    lead.exc_period  = 0;
+    trail.exc_period = 0;
+    lead.wfi_period  = 0;
+    trail.wfi_period = 0;
+    repeat (200) tick(1'b1);
+    align_cores();
+    wfi_at = lead.arch.next_seq + 16'd10;
+    while (((wfi_at + 1'b1) >> 6 & 16'd3) == 16'd3) wfi_at++;
+    lead.inserted[int'(wfi_at)]  = 1'b1;
+    trail.inserted[int'(wfi_at)] = 1'b1;
+    if (!enabled) begin
+      for (int k = 1; k < 8; k++) begin
+        lead.masked[int'(wfi_at+16'(k))]  = 1'b1;
+        trail.masked[int'(wfi_at+16'(k))] = 1'b1;
+      end
+    end
+    lead.wake_delay = 3;
+    guard           = 0;
+    while (!(lead.sleeping && lead_last == wfi_at) && guard < 200) begin
+      tick(1'b1);
+      guard++;
+    end
+    if (!lead.sleeping) begin
+      fail("the lead did not sleep at its WFI");
+      return;
+    end
+    repeat (5) tick(1'b1);
+
+    line[0]       = 1'b1;
+    line_since[0] = cycle;
+    line_clear[0] = -1;
+    repeat (2) tick(1'b1);
+    line[0] = 1'b0;
+    repeat (200) tick(1'b1);
+    lead.wake_delay = 0;
+
+    if (!lead_hist.exists(int'(wfi_at + 1'b1))) begin
+      fail("the lead did not wake");
+    end else if (enabled && (lead_hist[int'(wfi_at+1'b1)].kind != KIND_TRAP ||
+                             lead_hist[int'(wfi_at+1'b1)].trap_kind != TRAP_IRQ ||
+                             line_of_cause(lead_hist[int'(wfi_at+1'b1)].cause) != 5'b00001)) begin
+      fail($sformatf("record %0d after the wake is %s, expected the IRQ of line 0", wfi_at + 1'b1,
+                     item_str(lead_hist[int'(wfi_at+1'b1)])));
+    end else if (!enabled && lead_hist[int'(wfi_at+1'b1)].kind == KIND_TRAP) begin
+      fail("the lead trapped after its wake with interrupts disabled");
+    end
+    if (!trail_cycle.exists(int'(wfi_at + 1'b1))) begin
+      fail($sformatf("the trailing core stopped at %0d", trail_last));
+    end
+    $display("WFI at %0d, record after it %s", wfi_at, item_str(lead_hist[int'(wfi_at+1'b1)]));
+
+    align_cores();
+    lead.exc_period  = 97;
+    trail.exc_period = 97;
+    lead.wfi_period  = 41;
+    trail.wfi_period = 41;
+  endtask
+
   // WFI AFTER WFI WITH A LINE HIGH
   // Interrupts are disabled in the program, a line stays high and every record of a stretch
   // is a WFI, so the lead wakes at once after each one and every record adds a wake event.
@@ -1531,8 +1622,10 @@ module tb_irq_sync;
       lead.masked[int'(from+16'(k))]  = 1'b1;
       trail.masked[int'(from+16'(k))] = 1'b1;
     end
+    // The line stays high through the stretch, whatever the verification of an earlier IRQ
     line[0]       = 1'b1;
     line_since[0] = cycle;
+    line_clear[0] = cycle + 3000;
     guard         = 0;
     held          = 0;
     while (seq_before(
@@ -1649,6 +1742,8 @@ module tb_irq_sync;
       "wfi_chain": fork wfi_chain_test(); join
       "wake_read_detect": fork wake_read_test(1'b0); join
       "nmi_after_irq": fork nmi_after_irq_test(); join
+      "wake_pulse": fork wake_pulse_test(1'b1); join
+      "wake_pulse_masked": fork wake_pulse_test(1'b0); join
       "wake_read_rollback": fork wake_read_test(1'b1); join
       default: $fatal(1, "unknown case %s", scenario);
     endcase
@@ -1677,6 +1772,7 @@ module tb_irq_sync;
              max_lag);
     $display("%0d trailing fence checks, %0d with an event driven, %0d events on one lead cycle",
              fence_checks, open_checks, same_cycle_events);
+    $display("%0d cycles of a lead that keeps its lines after a WFI", keep_checks);
     if (cutoff) begin
       $display("%0d events with S retired L - 2 cycles late and S + 1 on the same lead cycle",
                tight_events);
