@@ -423,16 +423,15 @@ count, which drops when the lead's NMI trap record appears on the lead commit po
 through ``peek_rec``), so ``lead_nmi`` is low from the next cycle. An NMI trap taken during a
 replay never lowers the count, and NMI events dropped at the end of a replay raise it. An
 NMI trap on the commit port in the cycle in which the walk leaves the replay is walked as a
-new record in the next cycle, so it lowers the count again. In
-lockstep the lines and NMI are masked towards the lead while the log holds six or more
-entries, during a halt and during a replay. A lead that sleeps after a WFI and has seen a
-line or the NMI keeps them. The synchronizer ORs the lines and NMI seen since the WFI
-(``walk_sleep`` and ``walk_nmi`` from the log, or only those of this cycle for a WFI on the
-commit port) into ``lead_irq`` and ``lead_nmi`` until the record after the WFI appears on
-the commit port, so a line that falls at ``irq_in`` is still presented at that boundary.
-With the log nearly full the synchronizer raises
-``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer holds the lead at its
-last record until verification frees entries. The same request is raised for one cycle
+new record in the next cycle, so it lowers the count again. In lockstep the lines and NMI
+are masked towards the lead while the log holds six or more entries, during a halt and
+during a replay. A lead that sleeps after a WFI and has seen a line or the NMI keeps them.
+The synchronizer ORs the lines and NMI seen since the WFI (``walk_sleep`` and ``walk_nmi``
+from the log, or only those of this cycle for a WFI on the commit port) into ``lead_irq``
+and ``lead_nmi`` until the record after the WFI appears on the commit port, so a line that
+falls at ``irq_in`` is still presented at that boundary. With the log nearly full the
+synchronizer raises ``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer
+holds the lead at its last record until verification frees entries. The same request is raised for one cycle
 after every lead record that logs an event (``event_hold``, from the records on the lead
 commit port), so two lead cycles that log events are at least two cycles apart. One cycle
 can still log two events, a wake record in slot 0 followed by a trap in slot 1.
@@ -449,8 +448,8 @@ happens when an NMI handler executes WFI with a second NMI pending. The log keep
 NMI-in-service bit (``in_nmi_q``) from the walked records, and a second copy from the
 verified records that is loaded into the first at a rollback, as the shadow's bit is loaded
 into the cores. ``sleep_q`` and ``sleep_nmi_q`` carry the lines and the NMI seen since the
-WFI across cycles. Up to two events are appended a cycle. An entry
-leaves when a later record is verified and the trailing core has taken it.
+WFI across cycles. Up to two events are appended a cycle. An entry leaves when a later
+record is verified and the trailing core has taken it.
 
 Delivery steps through hold and open. In hold the fence stays at S. Once the core has
 retired S, the line or NMI is driven (for a marked wake event the lines and the NMI) and
@@ -487,9 +486,9 @@ its number, or a record S + 1 in the open step that is not the logged event, dro
 ``evt_hold`` at once, and the lead fence is open in the cycle after that record, as for the
 end of the replay that it causes. Such a record also keeps the lead's step 2 closed, so the
 lead is never driven an event that the end drops. The lead fence request (``evt_hold``,
-``evt_seq``) stops the lead at each kept event, and the same three steps deliver it. Both outcomes of the lead port in a cycle
-are prepared and the event-number compare only selects one, which keeps the fence path
-short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
+``evt_seq``) stops the lead at each kept event, and the same three steps deliver it. Both
+outcomes of the lead port in a cycle are prepared and the event-number compare only selects
+one, which keeps the fence path short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
 events raises the pending count again.
 
 Recovery

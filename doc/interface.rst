@@ -1333,8 +1333,9 @@ The replay ends early, counting one replay fault, when:
 - The lead retires record E + 64 while a retained entry or an event is left.
 - The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
   its fence, at S in step 1 or at S + 1 in step 2 (no halt or limit), and every read
-  accepted from it since the last flush has retired its load-class record. This ends, for example, a replay in which the lead sleeps
-  at a wake event whose lines its mie no longer enables.
+  accepted from it since the last flush has retired its load-class record. This ends, for
+  example, a replay in which the lead sleeps at a wake event whose lines its mie no longer
+  enables.
 
 A trap record that ends a replay early is logged as a new event. Such a record is an IRQ
 trap, because the NMI reaches a replaying lead only in step 2 of a logged NMI event, whose
