@@ -1354,9 +1354,12 @@ normally, because the lead was asleep there at the halt. At any end, the rest of
 is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
 is still to come stays taken until the response returns, and that response is discarded.
 Entries are reused in order, so a new side-effecting read that needs this entry waits for
-the response. An event dropped by an early end can still hold the trailing fence in the
-cycle after it is dropped. Each NMI event among the dropped ones becomes pending again, in
-addition to any NMI already pending, up to three in all, so the lead takes each of them.
+the response. The events left are dropped in the cycle after a lead record that leaves the
+logged path appears on the lead port, and at the other ends in the last cycle in which
+STATUS.REPLAY is high. A dropped event can still hold the trailing fence in the cycle after
+it is dropped, which for a record that left the path is the second cycle after that record.
+Each NMI event among the dropped ones becomes pending again, in addition to any NMI already
+pending, up to three in all, so the lead takes each of them.
 
 STATUS.REPLAY is high from the resume until the end. It falls in the cycle in which the
 live lines and NMI reach the lead again, a fixed number of cycles after the event that
