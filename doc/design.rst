@@ -421,12 +421,17 @@ Presentation. A line reaches ``lead_irq`` through two synchronizer flops and one
 register, and line 4 is IRQ_STATUS.WERR. A synchronized NMI edge raises a two-bit pending
 count, which drops when the lead's NMI trap record appears on the lead commit port (seen
 through ``peek_rec``), so ``lead_nmi`` is low from the next cycle. An NMI trap taken during a
-replay never lowers the count, and NMI events dropped at an early replay end raise it. In
-lockstep the lines and NMI are masked towards the lead while the log holds six or more
-entries, during a halt and during a replay. A lead that sleeps after a WFI and has seen a
-line or the NMI keeps them, and with the log nearly full the synchronizer raises
-``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer holds the lead at its
-last record until verification frees entries. The same request is raised for one cycle
+replay never lowers the count, and NMI events dropped at the end of a replay raise it. An
+NMI trap on the commit port in the cycle in which the walk leaves the replay is walked as a
+new record in the next cycle, so it lowers the count again. In lockstep the lines and NMI
+are masked towards the lead while the log holds six or more entries, during a halt and
+during a replay. A lead that sleeps after a WFI and has seen a line or the NMI keeps them.
+The synchronizer ORs the lines and NMI seen since the WFI (``walk_sleep`` and ``walk_nmi``
+from the log, or only those of this cycle for a WFI on the commit port) into ``lead_irq``
+and ``lead_nmi`` until the record after the WFI appears on the commit port, so a line that
+falls at ``irq_in`` is still presented at that boundary. With the log nearly full the
+synchronizer raises ``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer
+holds the lead at its last record until verification frees entries. The same request is raised for one cycle
 after every lead record that logs an event (``event_hold``, from the records on the lead
 commit port), so two lead cycles that log events are at least two cycles apart. One cycle
 can still log two events, a wake record in slot 0 followed by a trap in slot 1.
@@ -438,10 +443,13 @@ and tail, and the delivery owns tptr and rptr. The lead records of a cycle
 are walked in slot order. An IRQ or NMI trap record numbered S + 1 appends an event at S. A
 WFI followed by a record that is not an interrupt trap appends a wake event with the OR of
 the lines presented to the lead in between. A flop beside each entry (``log_nmi_q``) marks
-a wake event during which ``lead_nmi`` was high, which happens when an NMI handler executes
-WFI with a second NMI pending. ``sleep_q`` and ``sleep_nmi_q`` carry the lines and the NMI
-seen since the WFI across cycles. Up to two events are appended a cycle. An entry
-leaves when a later record is verified and the trailing core has taken it.
+a wake event during which ``lead_nmi`` was high while the lead was in its NMI handler, which
+happens when an NMI handler executes WFI with a second NMI pending. The log keeps the lead's
+NMI-in-service bit (``in_nmi_q``) from the walked records, and a second copy from the
+verified records that is loaded into the first at a rollback, as the shadow's bit is loaded
+into the cores. ``sleep_q`` and ``sleep_nmi_q`` carry the lines and the NMI seen since the
+WFI across cycles. Up to two events are appended a cycle. An entry leaves when a later
+record is verified and the trailing core has taken it.
 
 Delivery steps through hold and open. In hold the fence stays at S. Once the core has
 retired S, the line or NMI is driven (for a marked wake event the lines and the NMI) and
@@ -476,10 +484,11 @@ recovery sequencer. The walk sees a record one cycle after the lead commit port,
 event hold also checks the records on the commit port (``peek_rec``). A WFI with no event at
 its number, or a record S + 1 in the open step that is not the logged event, drops
 ``evt_hold`` at once, and the lead fence is open in the cycle after that record, as for the
-end of the replay that it causes. The lead fence request (``evt_hold``, ``evt_seq``) stops the lead at each
-kept event, and the same three steps deliver it. Both outcomes of the lead port in a cycle
-are prepared and the event-number compare only selects one, which keeps the fence path
-short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
+end of the replay that it causes. Such a record also keeps the lead's step 2 closed, so the
+lead is never driven an event that the end drops. The lead fence request (``evt_hold``,
+``evt_seq``) stops the lead at each kept event, and the same three steps deliver it. Both
+outcomes of the lead port in a cycle are prepared and the event-number compare only selects
+one, which keeps the fence path short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
 events raises the pending count again.
 
 Recovery

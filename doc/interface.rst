@@ -812,9 +812,12 @@ log holds 6 or more of its 8 entries, while a replay runs, and while ``halt_req`
 The halt mask holds ``lead_irq`` and ``lead_nmi`` low from the cycle after ``halt_req``
 rises to the cycle in which it falls, so a line that stays high through a halt reaches the
 lead only after it. A lead that has retired a WFI, has not retired the record after it,
-and has seen a line or the NMI since the cycle of the WFI record keeps its lines and NMI,
-so that none drops between its wake and its next boundary. The lead fence holds such a
-lead instead while the log holds 6 or more entries (see Fences).
+and has seen a line or the NMI since the cycle of the WFI record keeps every line and the
+NMI that it has seen since then, so that none drops between its wake and its next
+boundary. They stay high on ``lead_irq`` and ``lead_nmi`` even when the line falls at
+``irq_in``, up to and including the cycle in which the record after the WFI retires, unless
+the halt or replay mask holds them low. The log mask does not apply to them, and the lead
+fence holds such a lead instead while the log holds 6 or more entries (see Fences).
 
 A synchronized rising edge of ``nmi_in`` makes an NMI pending for the lead, and
 ``lead_nmi`` is driven while one is pending, under the same masks. An NMI trap record of
@@ -835,8 +838,8 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
 - NMI event at S when the lead retires an NMI trap record numbered S + 1.
 - wake event at S when a lead WFI numbered S is followed by a record S + 1 that is not an
   IRQ or NMI trap. Its lines are the OR of ``lead_irq`` from the cycle of the WFI record to
-  the cycle of record S + 1. Its NMI bit is set when ``lead_nmi`` was high in any of those
-  cycles.
+  the cycle of record S + 1. Its NMI bit is set when the lead is in its NMI handler at the
+  WFI and ``lead_nmi`` was high in any of those cycles.
 
 An entry leaves the log when lead record S + 1 is verified. The log never holds more than
 7 entries, also after a rollback, and never overflows. The lines are masked from 6 entries
@@ -852,6 +855,13 @@ MRET. Such a wake takes nothing from the pending NMIs. The lead takes that NMI l
 NMI trap record, which logs its own NMI event. The trailing core is in the same handler
 when the wake event is delivered, so the NMI wakes it without a trap, and it takes the
 second NMI once, at that NMI event.
+
+A lead outside its NMI handler can also see ``lead_nmi`` before record S + 1 without
+trapping, when it had committed to that record before the NMI arrived (a load whose read
+was accepted, see Rules for both cores). Its wake event has no NMI bit, and the lead takes
+the NMI after S + 1 as an NMI trap record with its own NMI event. The synchronizer follows
+the NMI-in-service bit from the lead's records as the shadow does (see Shadow state), and at
+a rollback it restarts from the shadow's bit.
 
 Three-step delivery
 ~~~~~~~~~~~~~~~~~~~~
@@ -947,9 +957,9 @@ Lead record 101 has D = 12 + 1 + 16 = 29, so trailing record 101 was due by cycl
 tightest case has the lead retire S and S + 1 in one cycle e and the trailing core retire S
 in e + L - 2. Then d = e + L - 1, and S + 1 meets its cut-off in the last allowed cycle.
 
-Wake events rely on level interrupts that stay asserted until software clears them. A line
-that drops by itself between the lead's wake and its next boundary can make the trailing
-core trap where the lead did not, which is detected as a compare fault.
+Because a sleeping lead keeps what it has seen (see Lead presentation), the lines of a wake
+event are exactly those the lead saw in the cycle of record S + 1, also for a line that
+drops by itself before the lead reaches that boundary.
 
 Split mode
 ~~~~~~~~~~
@@ -1300,8 +1310,10 @@ After a rollback both cores re-execute from the last verified state, and the lea
 what it did before. Let E be ``lead_last`` at the halt. During the replay:
 
 - The lead's live interrupt lines and NMI are masked. The lead fence stops the lead at each
-  logged event, and the event is delivered to the lead by the three steps above. The
-  trailing core gets the same events as in normal operation.
+  logged event, and the event is delivered to the lead by the three steps above. Step 2
+  does not open in a cycle in which a lead record on the port ends the replay early (see
+  below), so the lead is never driven an event that the end drops. The trailing core gets
+  the same events as in normal operation.
 - An NMI that the lead takes at a logged NMI event repeats one it took before the rollback,
   so its trap record takes no pending NMI.
 - Each lead side-effecting read is matched, in order, against the next retained entry. If
@@ -1319,13 +1331,19 @@ The replay ends early, counting one replay fault, when:
   S + 1 of a wake event.
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
-- The lead retires nothing for 64 consecutive cycles in which a logged event alone closes
-  its fence (no halt or limit) and every read accepted from it since the last flush has
-  retired its load-class record. This ends, for example, a replay in which the lead sleeps
-  at a wake event whose lines its mie no longer enables.
+- The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
+  its fence, at S in step 1 or at S + 1 in step 2 (no halt or limit), and every read
+  accepted from it since the last flush has retired its load-class record. This ends, for
+  example, a replay in which the lead sleeps at a wake event whose lines its mie no longer
+  enables.
 
-A trap record that ends a replay early is logged as a new event. An NMI trap record of
-this kind takes no pending NMI.
+A trap record that ends a replay early is logged as a new event. Such a record is an IRQ
+trap, because the NMI reaches a replaying lead only in step 2 of a logged NMI event, whose
+NMI trap record stays on the logged path, or of a wake event with the NMI bit, at which the
+lead is in its NMI handler. An NMI trap record that appears on the lead port in the last
+cycle in which STATUS.REPLAY is high is new as well. Its NMI event is dropped with the rest
+and becomes pending again, and the trap record takes that pending NMI, so the lead takes
+each NMI once.
 
 These rules apply in both lockstep modes, so a change to detect-only during a replay
 leaves them in force.
@@ -1336,9 +1354,12 @@ normally, because the lead was asleep there at the halt. At any end, the rest of
 is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
 is still to come stays taken until the response returns, and that response is discarded.
 Entries are reused in order, so a new side-effecting read that needs this entry waits for
-the response. An event dropped by an early end can still hold the trailing fence in the
-cycle after it is dropped. Each NMI event among the dropped ones becomes pending again, in
-addition to any NMI already pending, up to three in all, so the lead takes each of them.
+the response. The events left are dropped in the cycle after a lead record that leaves the
+logged path appears on the lead port, and at the other ends in the last cycle in which
+STATUS.REPLAY is high. A dropped event can still hold the trailing fence in the cycle after
+it is dropped, which for a record that left the path is the second cycle after that record.
+Each NMI event among the dropped ones becomes pending again, in addition to any NMI already
+pending, up to three in all, so the lead takes each of them.
 
 STATUS.REPLAY is high from the resume until the end. It falls in the cycle in which the
 live lines and NMI reach the lead again, a fixed number of cycles after the event that

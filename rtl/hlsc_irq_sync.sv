@@ -153,27 +153,6 @@ module hlsc_irq_sync
   // The lead fence admits exactly S + 1 in the open step, so any record is that one
   assign lead_advance       = lstep_q == STEP_OPEN && lead_rec.peek_valid[0];
 
-  always_comb begin
-    lstep_next = lstep_q;
-    if (lstep_q == STEP_HOLD) begin
-      if (lead_pending && !halting && lead_rec.peek_last_seq == lead_evt.seq) begin
-        lstep_next = STEP_OPEN;
-      end
-    end else if (lead_advance) begin
-      lstep_next = STEP_HOLD;
-      if (!halting && lead_pending_after && lead_after.seq == lead_rec.peek_last_seq) begin
-        lstep_next = STEP_OPEN;
-      end
-    end
-
-    if (evt.walk_replay) begin
-      rptr_next = rptr_q + ptr_t'(lead_advance);
-    end else begin
-      rptr_next  = evt.tail_next;
-      lstep_next = STEP_HOLD;
-    end
-  end
-
   // LEAD LEAVING THE LOG
   // A record on the lead commit port that the walk will find off the logged path ends the
   // replay with that record, so the lead fence must already be open in the next cycle. The
@@ -211,6 +190,31 @@ module hlsc_irq_sync
         off_path = 1'b1;
       end
       if (lead_rec.peek_valid[s] && off_path) lead_leaving = 1'b1;
+    end
+  end
+
+  // A lead record that leaves the logged path ends the replay in the next cycle, and the
+  // entries that are left are dropped then. Step 2 stays closed, because a trap taken on it
+  // would count as replayed while its event is dropped and owed again.
+  always_comb begin
+    lstep_next = lstep_q;
+    if (lstep_q == STEP_HOLD) begin
+      if (lead_pending && !halting && !lead_leaving && lead_rec.peek_last_seq == lead_evt.seq) begin
+        lstep_next = STEP_OPEN;
+      end
+    end else if (lead_advance) begin
+      lstep_next = STEP_HOLD;
+      if (!halting && !lead_leaving && lead_pending_after &&
+          lead_after.seq == lead_rec.peek_last_seq) begin
+        lstep_next = STEP_OPEN;
+      end
+    end
+
+    if (evt.walk_replay) begin
+      rptr_next = rptr_q + ptr_t'(lead_advance);
+    end else begin
+      rptr_next  = evt.tail_next;
+      lstep_next = STEP_HOLD;
     end
   end
 
@@ -335,6 +339,10 @@ module hlsc_irq_sync
   nmi_cnt_t             nmi_count_next;
   logic                 trail_latch_next;
   logic                 trail_nmi_taken;
+  logic                 port_wfi;
+  logic                 wake_wfi;
+  logic     [IRQ_W-1:0] wake_lines;
+  logic                 wake_nmi;
   logic                 wake_window;
   logic                 replay_masked;
   logic                 lead_masked;
@@ -348,8 +356,10 @@ module hlsc_irq_sync
 
   assign nmi_edge = nmi_sync && !nmi_prev_q;
 
-  // In a replay the lead takes only delivered NMIs, which were owed before
-  assign nmi_taken = !evt.replay &&
+  // In a replay the lead takes only delivered NMIs, which were owed before. In the cycle the
+  // replay ends the records on the commit port are walked as new ones, and an NMI trap
+  // among them takes one that the end has made pending again.
+  assign nmi_taken = !evt.walk_replay &&
       ((lead_rec.peek_valid[0] && lead_rec.peek_rec[0].kind == KIND_TRAP &&
         lead_rec.peek_rec[0].trap_kind == TRAP_NMI) ||
        (lead_rec.peek_valid[1] && lead_rec.peek_rec[1].kind == KIND_TRAP &&
@@ -373,12 +383,29 @@ module hlsc_irq_sync
 
   assign trail_latch_next = !lockstep && (nmi_edge || (trail_latch_q && !trail_nmi_taken));
 
-  // A lead that sleeps after a WFI and has already seen a line may wake at any time. Its
-  // lines are not masked for a nearly full log until its next record, because a line
-  // that drops before that boundary would let the trailing core trap where the lead did
-  // not. While the log is nearly full the lead fence holds such a lead instead.
-  assign wake_window = evt.walk_wfi &&
-      ((evt.walk_sleep | lead_irq_q) != '0 || evt.walk_nmi || lead_nmi_q);
+  // WAKE WINDOW
+  // A lead that has retired a WFI and has seen a line or the NMI since may wake at any time.
+  // It keeps what it has seen, unmasked for a nearly full log, until the record after the
+  // WFI, because a line that drops before that boundary would let the trailing core trap
+  // where the lead did not. While the log is nearly full the lead fence holds such a lead
+  // instead. The window is taken after the records on the commit port, which the walk only
+  // sees in the next cycle.
+  assign port_wfi = lead_rec.peek_valid[1] ? lead_rec.peek_rec[1].kind == KIND_WFI :
+      lead_rec.peek_rec[0].kind == KIND_WFI;
+
+  always_comb begin
+    if (lead_rec.peek_valid[0]) begin
+      wake_wfi   = lockstep && port_wfi;
+      wake_lines = lead_irq_q;
+      wake_nmi   = lead_nmi_q;
+    end else begin
+      wake_wfi   = evt.walk_wfi;
+      wake_lines = evt.walk_sleep | lead_irq_q;
+      wake_nmi   = evt.walk_nmi || lead_nmi_q;
+    end
+  end
+
+  assign wake_window = wake_wfi && (wake_lines != '0 || wake_nmi);
   assign replay_masked = halting || evt.walk_replay || (rcv.replay && !rcv.replay_end);
   assign lead_masked = replay_masked || (evt.nearly_full && !wake_window);
 
@@ -407,6 +434,10 @@ module hlsc_irq_sync
       lead_nmi_next  = nmi_count_next != '0 && !lead_masked;
       trail_irq_next = '0;
       trail_nmi_next = 1'b0;
+      if (wake_window && !replay_masked) begin
+        lead_irq_next = lead_irq_next | wake_lines;
+        lead_nmi_next = lead_nmi_next || wake_nmi;
+      end
       if (lstep_next == STEP_OPEN && !rcv.flush) begin
         // A wake event drives its lines, and the NMI as well when the lead saw it asleep
         if (lead_next_kind == EVT_NMI) lead_nmi_next = 1'b1;
