@@ -110,6 +110,10 @@ module hlsc_tb_core_monitor
   function automatic void apply_flips();
     hlsc_tb_flip_t flip;
     while (model.take_flip(records, flip)) begin
+      if (flip.mstatus) begin
+        shadow.mstatus[flip.bit_index] ^= 1'b1;
+        continue;
+      end
       shadow.x[flip.index][flip.bit_index] ^= 1'b1;
       foreach (reads[i]) reads[i].moved = 1'b1;
     end

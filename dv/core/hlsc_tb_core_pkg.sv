@@ -88,6 +88,7 @@ package hlsc_tb_core_pkg;
 
   typedef struct packed {
     longint unsigned after;       // records retired before the flip
+    logic            mstatus;     // a bit of mstatus, not of a register
     logic [4:0]      index;
     logic [4:0]      bit_index;
   } hlsc_tb_flip_t;
@@ -198,6 +199,9 @@ package hlsc_tb_core_pkg;
     local longint unsigned   retired;
     local longint unsigned   stall_cycles;
     local int unsigned       wake_wait;
+    local bit                stall_armed;
+    local logic [SEQ_W-1:0]  stall_seq;
+    local int unsigned       stall_cycles_after;
 
     // Pacing behind another core
     local hlsc_tb_core_model pace_core;
@@ -366,7 +370,18 @@ package hlsc_tb_core_pkg;
       end
       iss.st.x[index][bit_index] = ~iss.st.x[index][bit_index];
       if (reads.size() != 0) flipped_in_run = 1'b1;
-      flips.push_back('{after: retired, index: 5'(index), bit_index: 5'(bit_index)});
+      flips.push_back('{after: retired, mstatus: 1'b0, index: 5'(index),
+                        bit_index: 5'(bit_index)});
+    endfunction
+
+    // A transient in mstatus shows only in a later trap record or CSR read
+    function void flip_mstatus_bit(int unsigned bit_index);
+      if (bit_index > 31) begin
+        tb_error($sformatf("%s: no mstatus bit %0d", name, bit_index));
+        return;
+      end
+      iss.st.mstatus[bit_index] = ~iss.st.mstatus[bit_index];
+      flips.push_back('{after: retired, mstatus: 1'b1, index: 5'd0, bit_index: 5'(bit_index)});
     endfunction
 
     // Next record on the trace (in slot 0 or 1, or either for slot < 0) shows the
@@ -395,6 +410,13 @@ package hlsc_tb_core_pkg;
 
     function void delay_retirement(int unsigned cycles);
       delay_left += cycles;
+    endfunction
+
+    // The next time record seq retires, nothing retires in the following cycles
+    function void stall_after(logic [SEQ_W-1:0] seq, int unsigned cycles);
+      stall_armed  = 1'b1;
+      stall_seq    = seq;
+      stall_cycles_after = cycles;
     endfunction
 
     // Next write on the bus carries its data XORed with mask, the record stays right
@@ -463,6 +485,9 @@ package hlsc_tb_core_pkg;
       retired      = 0;
       stall_cycles = 0;
       wake_wait    = 0;
+      stall_armed  = 1'b0;
+      stall_seq    = '0;
+      stall_cycles_after = 0;
       retire_cycles.delete();
       halt_seen    = 1'b0;
       halting      = 1'b0;
@@ -707,6 +732,11 @@ package hlsc_tb_core_pkg;
         end
         if (out.cmt[slot].insn == INSN_MRET && !out.cmt[slot].trap && knobs.mret_bubble != 0) begin
           delay_left += knobs.mret_bubble;
+          break;
+        end
+        if (stall_armed && out.cmt[slot].seq == stall_seq) begin
+          stall_armed = 1'b0;
+          delay_left += stall_cycles_after;
           break;
         end
       end

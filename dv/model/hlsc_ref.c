@@ -3557,6 +3557,7 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_LAST_FAULT_MODE: return m.last_fault_mode;
   case REF_N_MAX_LAG: return m.max_lag;
   case REF_N_HALT_MASKED_LINES: return m.halt_masked_lines;
+  case REF_N_NMI_EDGES: return m.nmi_edges;
   case REF_N_SB_USED: return sb_occupancy();
   case REF_N_SPLIT_READS: return m.sp.reads;
   case REF_N_SPLIT_READ_ANSWERS: return m.sp.read_answers;

@@ -150,6 +150,7 @@ enum hlsc_ref_counter {
   REF_N_DISCARDED,              /* lead records dropped unverified by rollbacks */
   REF_N_EVENT_PAIRS,            /* lead cycles that logged two events */
   REF_N_HALT_MASKED_LINES,      /* lockstep halt cycles with a line held high at irq_in */
+  REF_N_NMI_EDGES,              /* rising edges of nmi_in */
   REF_N_COUNT
 };
 

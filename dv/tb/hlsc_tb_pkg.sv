@@ -138,7 +138,8 @@ package hlsc_tb_pkg;
     N_HALT_READS_AT,
     N_DISCARDED,
     N_EVENT_PAIRS,
-    N_HALT_MASKED_LINES
+    N_HALT_MASKED_LINES,
+    N_NMI_EDGES
   } counter_e;
 
   // INTERRUPT STIMULUS
