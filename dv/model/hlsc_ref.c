@@ -420,6 +420,8 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
+  int lead_nmi_active;       /* the lead is in its NMI handler, from its records */
+  int lead_wfi_nmi_active;   /* and was at its last WFI */
   int64_t events_logged;
   int64_t event_pairs;       /* lead cycles that logged two events */
   int64_t events_delivered;
@@ -2261,6 +2263,7 @@ static void end_halt(void) {
   m.sb_w_next = max64(m.sb_w_next, m.sb_head);
   m.lead_wfi_valid = 0;
   m.trail_wfi_valid = 0;
+  if (m.halt.load_cycles != 0) m.lead_nmi_active = (int)(m.halt.load_data[41] & 1u);
 
   if (m.halt.kind == HALT_RESYNC) {
     m.resync_req = 0;
@@ -2768,6 +2771,8 @@ static void lead_record(rec_t r) {
   if (m.lead_next == 0xFFFFu) m.wraps++;
   m.lead_next++;
   m.lead_count++;
+  if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) m.lead_nmi_active = 1;
+  else if (r.kind == KIND_MRET) m.lead_nmi_active = 0;
   if (!m.first_lead_pc_valid) {
     m.first_lead_pc = r.pc;
     m.first_lead_pc_valid = 1;
@@ -2794,7 +2799,7 @@ static void lead_record(rec_t r) {
     } else if (is_nmi) {
       event_log((uint16_t)(r.seq - 1u), EVT_NMI, 0, 0);
     } else if (m.lead_wfi_valid && r.seq == (uint16_t)(m.lead_wfi_seq + 1u)) {
-      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or);
+      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or && m.lead_wfi_nmi_active);
     }
   }
   if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) {
@@ -2816,6 +2821,7 @@ static void lead_record(rec_t r) {
     m.lead_wfi_cycle = m.cycle;
     m.lead_irq_or = m.core_irq[0];
     m.lead_nmi_or = m.core_nmi[0];
+    m.lead_wfi_nmi_active = m.lead_nmi_active;
   } else {
     m.lead_wfi_valid = 0;
   }
@@ -3369,11 +3375,10 @@ void hlsc_ref_end(int64_t cycle) {
   for (int i = 0; i < m.evt_count; i++)
     if (m.evt[i].trail_e == cycle) m.evt[i].trail_e_add = m.replay ? 3 : 2;
 
-  /* A replay that an event alone holds for 64 cycles ends */
+  /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2 */
   if (m.replay && !in_halt()) {
     event_t *held = lead_replay_event();
-    int64_t d = held ? delivery_cycle(held, 1) : -1;
-    if (held && (d < 0 || cycle < d) && !now_obs.commit_valid[0][0] && lead_open_reads() == 0)
+    if (held && !now_obs.commit_valid[0][0] && lead_open_reads() == 0)
       m.replay_idle++;
     else
       m.replay_idle = 0;
