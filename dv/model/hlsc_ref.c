@@ -420,6 +420,8 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
+  int dropped_hold;          /* an event dropped at a replay end that can still hold */
+  uint16_t dropped_hold_seq; /* the trailing fence, at this number */
   int lead_nmi_active;       /* the lead is in its NMI handler, from its records */
   int lead_wfi_nmi_active;   /* and was at its last WFI */
   int64_t events_logged;
@@ -2322,8 +2324,13 @@ static void replay_end(int early, const char *why) {
      hold is not checked */
   if (m.resync_req) m.resync_req_at = INT64_MAX / 2;
   m.retained_count = m.retained_next;
+  m.dropped_hold = 0;
   for (int i = m.evt_count - 1; i >= 0; i--) {
     if (m.evt[i].lead_replay && !m.evt[i].lead_done) {
+      if (!m.evt[i].trail_done) {
+        m.dropped_hold = 1;
+        m.dropped_hold_seq = m.evt[i].seq;
+      }
       if (m.evt[i].kind == EVT_NMI) {
         if (m.nmi_latch == 0) m.nmi_latch_at = m.cycle;
         if (m.nmi_latch < 3) m.nmi_latch++;
@@ -2360,6 +2367,8 @@ static void replay_record(const rec_t *r) {
     ev->lead_done = 1;
     ev->trail_e = m.cycle;
     if (!ok) {
+      /* The new path did not take this event, so it is dropped with the rest */
+      ev->lead_done = 0;
       replay_end(1, "lead did not take the logged event");
       return;
     }
@@ -2420,6 +2429,11 @@ static void check_trailing_outputs(void) {
     delivery_expect(ev, 0, &fence, &lines, &nmi);
     fence = seq_earlier(m.lead_last_now, fence);
   }
+  /* The log drops the events when its walk sees the record that ends the replay, a cycle
+     after the lead port, and a dropped event can hold the fence for one cycle more */
+  if (m.dropped_hold && m.cycle <= m.replay_end_at + 2 && m.fence_en[1] &&
+      m.fence_seq[1] == seq_earlier(m.lead_last_now, m.dropped_hold_seq))
+    fence = m.fence_seq[1];
   if (!m.fence_en[1] || m.fence_seq[1] != fence)
     error(REF_CAT_IRQ, "trailing fence %d/%04x, expected 1/%04x (lead at %04x)", m.fence_en[1],
           m.fence_seq[1], fence, m.lead_last_now);
@@ -2494,6 +2508,10 @@ static void check_lead_fence(void) {
   if (held_after_event && !m.fence_en[0] && !m.resync_req && !m.replay && !m.safe)
     error(REF_CAT_PORT, "lead fence open in the cycle after a record that logged an event");
   if (!m.fence_en[0]) return;
+  /* STATUS.REPLAY stays high for a cycle after the 64th cycle without progress, and in
+     that cycle the lead fence can still stand at S + 1 of step 2 */
+  if (m.cycle <= m.replay_end_at + 1 && m.fence_seq[0] == (uint16_t)(m.lead_last_now + 1u))
+    return;
   if (m.fence_seq[0] != m.lead_last_now)
     error(REF_CAT_PORT, "lead fence closed at %04x, lead_last is %04x", m.fence_seq[0],
           m.lead_last_now);
