@@ -420,6 +420,10 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
+  int dropped_hold;          /* an event dropped at a replay end that can still hold */
+  uint16_t dropped_hold_seq; /* the trailing fence, at this number */
+  int lead_nmi_active;       /* the lead is in its NMI handler, from its records */
+  int lead_wfi_nmi_active;   /* and was at its last WFI */
   int64_t events_logged;
   int64_t event_pairs;       /* lead cycles that logged two events */
   int64_t events_delivered;
@@ -2261,6 +2265,7 @@ static void end_halt(void) {
   m.sb_w_next = max64(m.sb_w_next, m.sb_head);
   m.lead_wfi_valid = 0;
   m.trail_wfi_valid = 0;
+  if (m.halt.load_cycles != 0) m.lead_nmi_active = (int)(m.halt.load_data[41] & 1u);
 
   if (m.halt.kind == HALT_RESYNC) {
     m.resync_req = 0;
@@ -2319,8 +2324,13 @@ static void replay_end(int early, const char *why) {
      hold is not checked */
   if (m.resync_req) m.resync_req_at = INT64_MAX / 2;
   m.retained_count = m.retained_next;
+  m.dropped_hold = 0;
   for (int i = m.evt_count - 1; i >= 0; i--) {
     if (m.evt[i].lead_replay && !m.evt[i].lead_done) {
+      if (!m.evt[i].trail_done) {
+        m.dropped_hold = 1;
+        m.dropped_hold_seq = m.evt[i].seq;
+      }
       if (m.evt[i].kind == EVT_NMI) {
         if (m.nmi_latch == 0) m.nmi_latch_at = m.cycle;
         if (m.nmi_latch < 3) m.nmi_latch++;
@@ -2357,6 +2367,8 @@ static void replay_record(const rec_t *r) {
     ev->lead_done = 1;
     ev->trail_e = m.cycle;
     if (!ok) {
+      /* The new path did not take this event, so it is dropped with the rest */
+      ev->lead_done = 0;
       replay_end(1, "lead did not take the logged event");
       return;
     }
@@ -2417,6 +2429,11 @@ static void check_trailing_outputs(void) {
     delivery_expect(ev, 0, &fence, &lines, &nmi);
     fence = seq_earlier(m.lead_last_now, fence);
   }
+  /* The log drops the events when its walk sees the record that ends the replay, a cycle
+     after the lead port, and a dropped event can hold the fence for one cycle more */
+  if (m.dropped_hold && m.cycle <= m.replay_end_at + 2 && m.fence_en[1] &&
+      m.fence_seq[1] == seq_earlier(m.lead_last_now, m.dropped_hold_seq))
+    fence = m.fence_seq[1];
   if (!m.fence_en[1] || m.fence_seq[1] != fence)
     error(REF_CAT_IRQ, "trailing fence %d/%04x, expected 1/%04x (lead at %04x)", m.fence_en[1],
           m.fence_seq[1], fence, m.lead_last_now);
@@ -2491,6 +2508,10 @@ static void check_lead_fence(void) {
   if (held_after_event && !m.fence_en[0] && !m.resync_req && !m.replay && !m.safe)
     error(REF_CAT_PORT, "lead fence open in the cycle after a record that logged an event");
   if (!m.fence_en[0]) return;
+  /* STATUS.REPLAY stays high for a cycle after the 64th cycle without progress, and in
+     that cycle the lead fence can still stand at S + 1 of step 2 */
+  if (m.cycle <= m.replay_end_at + 1 && m.fence_seq[0] == (uint16_t)(m.lead_last_now + 1u))
+    return;
   if (m.fence_seq[0] != m.lead_last_now)
     error(REF_CAT_PORT, "lead fence closed at %04x, lead_last is %04x", m.fence_seq[0],
           m.lead_last_now);
@@ -2768,6 +2789,8 @@ static void lead_record(rec_t r) {
   if (m.lead_next == 0xFFFFu) m.wraps++;
   m.lead_next++;
   m.lead_count++;
+  if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) m.lead_nmi_active = 1;
+  else if (r.kind == KIND_MRET) m.lead_nmi_active = 0;
   if (!m.first_lead_pc_valid) {
     m.first_lead_pc = r.pc;
     m.first_lead_pc_valid = 1;
@@ -2794,7 +2817,7 @@ static void lead_record(rec_t r) {
     } else if (is_nmi) {
       event_log((uint16_t)(r.seq - 1u), EVT_NMI, 0, 0);
     } else if (m.lead_wfi_valid && r.seq == (uint16_t)(m.lead_wfi_seq + 1u)) {
-      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or);
+      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or && m.lead_wfi_nmi_active);
     }
   }
   if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) {
@@ -2816,6 +2839,7 @@ static void lead_record(rec_t r) {
     m.lead_wfi_cycle = m.cycle;
     m.lead_irq_or = m.core_irq[0];
     m.lead_nmi_or = m.core_nmi[0];
+    m.lead_wfi_nmi_active = m.lead_nmi_active;
   } else {
     m.lead_wfi_valid = 0;
   }
@@ -3369,11 +3393,10 @@ void hlsc_ref_end(int64_t cycle) {
   for (int i = 0; i < m.evt_count; i++)
     if (m.evt[i].trail_e == cycle) m.evt[i].trail_e_add = m.replay ? 3 : 2;
 
-  /* A replay that an event alone holds for 64 cycles ends */
+  /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2 */
   if (m.replay && !in_halt()) {
     event_t *held = lead_replay_event();
-    int64_t d = held ? delivery_cycle(held, 1) : -1;
-    if (held && (d < 0 || cycle < d) && !now_obs.commit_valid[0][0] && lead_open_reads() == 0)
+    if (held && !now_obs.commit_valid[0][0] && lead_open_reads() == 0)
       m.replay_idle++;
     else
       m.replay_idle = 0;
@@ -3557,6 +3580,7 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_LAST_FAULT_MODE: return m.last_fault_mode;
   case REF_N_MAX_LAG: return m.max_lag;
   case REF_N_HALT_MASKED_LINES: return m.halt_masked_lines;
+  case REF_N_NMI_EDGES: return m.nmi_edges;
   case REF_N_SB_USED: return sb_occupancy();
   case REF_N_SPLIT_READS: return m.sp.reads;
   case REF_N_SPLIT_READ_ANSWERS: return m.sp.read_answers;
