@@ -181,9 +181,9 @@ the last RTL changes, which do not touch the protocol they model.
 The lockstep subsystem is at release 1.0. Every feature of its specification is built and
 tested at the top level against the reference model, every corner case that the
 requirements name is reached (the cover points of the test plan in `make coverage`), no
-data corruption or hang is known, and every unit is laid out clean at both corners. Six
-top-level tests of NMI delivery fail on two known defects of the interrupt synchronizer
-(see Known issues), and no other test in `dv/tests.list` is known to fail.
+test in `dv/tests.list` is known to fail, no data corruption or hang is known, and every
+unit is laid out clean at both corners. The known issues below are limits and weaknesses
+that no listed test fails on.
 
 The logic BIST is at release 1.0. Every feature of its plan is built and tested at the top
 level against its own reference model, every cover point of its test plan is hit, no test is
@@ -193,21 +193,9 @@ whole block is laid out clean at both corners. Its known issues are listed apart
 ## Known issues
 
 Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
-reasoning, with its reason. The tests known to fail are marked `known-failing` in
-`dv/tests.list`.
+reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 
 ### Lockstep subsystem
-
-- An NMI edge that comes while a lead woken from WFI outside its NMI handler waits for the
-  read of the load after its WFI sets the NMI bit of the wake event. The trailing core then
-  takes the NMI at the load's number, which gives a compare fault (the safe state in
-  detect-only mode), and the replay serves the NMI a second time. `test_nmi_wake_read_rollback`,
-  `test_nmi_wake_read_detect` and `test_nmi_wake_read_replay` fail on it.
-- One NMI is served twice when a replay ends at a logged NMI event, either early at the
-  record before the NMI trap (`test_nmi_replay_early_end`) or by the idle rule in the cycle
-  of the replaying lead's NMI trap (`test_nmi_replay_stall_64` and
-  `test_nmi_replay_stall_sweep`). The dropped event becomes pending again while the trap
-  of that cycle counts as replayed, so `lead_nmi` stays high after the NMI trap.
 
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
