@@ -164,7 +164,7 @@ module hlsc_irq_sync_chk
   ) == trail_evt.seq);
 
   a_trail_advance_at_s_plus_1 :
-  assert property (@(posedge clk) disable iff (!rst_n) tptr_q != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && tptr_q != $past(
       tptr_q
   ) && !$past(
       flush
@@ -207,13 +207,13 @@ module hlsc_irq_sync_chk
   // TRAILING FENCE
   a_trail_fence_rule :
   assert property (@(posedge clk) disable iff (!rst_n) lockstep && $past(
-      lockstep && !halting && !halt_next && !flush && !dropping
+      rst_n && lockstep && !halting && !halt_next && !flush && !dropping
   ) |-> trail_fence_en && trail_fence_seq == fence_rule);
 
   // After a replay drops entries the fence may still hold at one of them for a cycle
   a_trail_fence_after_drop :
   assert property (@(posedge clk) disable iff (!rst_n) lockstep && $past(
-      lockstep && !halting && !halt_next && !flush && dropping
+      rst_n && lockstep && !halting && !halt_next && !flush && dropping
   ) |-> trail_fence_en && seq_at_or_before(
       trail_fence_seq, fence_rule
   ));
@@ -229,7 +229,7 @@ module hlsc_irq_sync_chk
 
   a_trail_fence_open_in_split :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      !lockstep && !halting && !drain
+      rst_n && !lockstep && !halting && !drain
   ) |-> !trail_fence_en);
 
   // A line or the NMI must be presented in the cycle the lead takes it, because the core
@@ -261,7 +261,7 @@ module hlsc_irq_sync_chk
   // LEAD DURING A REPLAY
   a_lead_masked_in_replay :
   assert property (@(posedge clk) disable iff (!rst_n) lockstep && $past(
-      replay && !replay_end
+      rst_n && replay && !replay_end
   ) && !$past(
       flush
   ) |-> (lead_irq == '0 && !lead_nmi) || lstep_q == STEP_OPEN);
@@ -312,7 +312,7 @@ module hlsc_irq_sync_chk
 
   a_evt_hold_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      evt_hold && replay_q && !flush
+      rst_n && evt_hold && replay_q && !flush
   ) |-> $past(
       evt_seq
   ) == lead_hold);

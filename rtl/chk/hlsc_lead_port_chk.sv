@@ -173,10 +173,15 @@ module hlsc_lead_port_chk
   a_drain_closed :
   assert property (@(posedge clk) disable iff (!rst_n) drain |-> !arready);
 
+  // A reset empties the snapshot pipe, so a request with a reset edge after it gets no answer.
+  logic [MERGE_LAT-1:0] merge_run_q;  // rst_n at the last MERGE_LAT edges
+
+  always_ff @(posedge clk) merge_run_q <= MERGE_LAT'({merge_run_q, rst_n});
+
   a_snap_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) merge_rsp_valid == ($past(
       merge_req, MERGE_LAT
-  ));
+  ) && (&merge_run_q)));
   a_merge_grant :
   assert property (@(posedge clk) disable iff (!rst_n) merge_req |-> rd_ar_valid && rd_ar_ready);
 

@@ -101,7 +101,7 @@ module hlsc_recovery_chk
   ));
 
   a_halt_fall_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(
       lead_halt_req
   ) |-> $past(
       sl_valid == 2'b01 && sl_idx[0] == SL_IDX_W'(SL_LAST)
@@ -181,14 +181,14 @@ module hlsc_recovery_chk
 
   a_fence_closed_on_limit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      shim_full || sb_full
+      rst_n && (shim_full || sb_full)
   ) |-> lead_fence_en && lead_fence_seq == $past(
       lead_peek
   ));
 
   a_fence_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      evt_hold && !shim_full && !sb_full
+      rst_n && evt_hold && !shim_full && !sb_full
   ) && !lead_halt_req && !$past(
       drain
   ) && !miss_open && !$past(

@@ -49,7 +49,9 @@ module hlsc_regs_chk
 
   // MODE CHANGES
   a_split_only_by_resync :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && mode_act != $past(
       mode_act
   ) && (mode_act == MODE_SPLIT || $past(
       mode_act
@@ -58,7 +60,9 @@ module hlsc_regs_chk
   ));
 
   a_latency_only_by_resync :
-  assert property (@(posedge clk) disable iff (!rst_n) latency_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && latency_act != $past(
       latency_act
   ) |-> $past(
       resync_ack

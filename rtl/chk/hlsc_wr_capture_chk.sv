@@ -46,23 +46,28 @@ module hlsc_wr_capture_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       w_cnt_q == 2'd2 && !capture && !drain |-> !wready);
 
+  // A reset of one edge empties the queues by the next cycle.
   a_aw_step :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_cnt_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) aw_cnt_q == (!$past(
+      rst_n
+  ) ? 2'd0 : $past(
       aw_cnt_q
   ) + 2'($past(
       awvalid && awready
   )) - 2'($past(
       capture
-  )));
+  ))));
 
   a_w_step :
-  assert property (@(posedge clk) disable iff (!rst_n) w_cnt_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) w_cnt_q == (!$past(
+      rst_n
+  ) ? 2'd0 : $past(
       w_cnt_q
   ) + 2'($past(
       wvalid && wready
   )) - 2'($past(
       capture || drain
-  )));
+  ))));
 
   // BURST DRAIN
   a_capture_done :
@@ -97,13 +102,15 @@ module hlsc_wr_capture_chk
   assert property (@(posedge clk) disable iff (!rst_n) resp_push |-> resp_room);
 
   a_resp_step :
-  assert property (@(posedge clk) disable iff (!rst_n) b_cnt_q == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) b_cnt_q == (!$past(
+      rst_n
+  ) ? 3'd0 : $past(
       b_cnt_q
   ) + 3'($past(
       resp_push
   )) - 3'($past(
       resp_valid && bready
-  )));
+  ))));
 
   // COVER
   c_both_full :
