@@ -47,8 +47,11 @@ module hlsc_lbist_ctrl_chk
     (ate_mode |-> !(state inside {SEQ_IDLE, SEQ_START})) and
     (!ate_mode |-> state != SEQ_ATE));
 
+  // The last shift edge of a load counts to CHAIN_LEN, kept until the next load when it fits
+  // the counter, so only a load is held below CHAIN_LEN.
   a_shift_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) shift_count < CHAIN_LEN);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == SEQ_LOAD) ? shift_count < CHAIN_LEN : shift_count <= CHAIN_LEN);
 
   a_progress_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,6 +78,17 @@ module hlsc_lbist_ctrl_chk
   a_abort_exits :
   assert property (@(posedge clk) disable iff (!rst_n)
     abort_req ##1 pre_exit |=> state == SEQ_EXIT_SETTLE);
+
+  // A run goes to the exit sequence after its last load, or two cycles after an abort's
+  // access, whatever step it is in.
+  a_exit_from_run :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && pre_exit
+  ) && state == SEQ_EXIT_SETTLE |-> $past(
+      state == SEQ_LOAD
+  ) || $past(
+      abort_req, 2
+  ));
 
   a_abort_in_exit_runs_on :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -47,10 +47,12 @@ module hlsc_lbist_occ_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     state != SEQ_CAPTURE ##1 state == SEQ_CAPTURE && !two_pulses |=> state != SEQ_CAPTURE);
 
+  // An abort whose access is the cycle before the first pulse ends the run after that pulse.
+  // The sequencer's checker ties every exit from a run to an abort or the last load.
   a_two_captures :
   assert property (@(posedge clk) disable iff (!rst_n)
     state != SEQ_CAPTURE ##1 state == SEQ_CAPTURE && two_pulses |=>
-      state == SEQ_CAPTURE ##1 state != SEQ_CAPTURE);
+      (state == SEQ_CAPTURE ##1 state != SEQ_CAPTURE) or state == SEQ_EXIT_SETTLE);
 
   a_settle_length :
   assert property (@(posedge clk) disable iff (!rst_n)

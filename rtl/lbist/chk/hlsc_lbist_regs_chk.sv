@@ -69,7 +69,8 @@ module hlsc_lbist_regs_chk
   ));
 
   // INTERRUPT
+  // irq is low in the first cycle after reset, however short the reset was
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|irq_pending));
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(rst_n && (|irq_pending)));
 
 endmodule
