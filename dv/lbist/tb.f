@@ -8,4 +8,5 @@ dv/lbist/tb/hlsc_lbist_tb_cut_mon.sv
 dv/lbist/tb/hlsc_lbist_tb_tester.sv
 dv/lbist/tb/hlsc_lbist_tb_cover.sv
 dv/lbist/tb/hlsc_lbist_tb_top.sv
+dv/lbist/tb/hlsc_lbist_tb_small.sv
 dv/lbist/model/hlsc_lbist_ref.c

@@ -17,6 +17,7 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "te
 PROFILES = {
     "64x128": (64, 128, 3, 4, 16, 4, 0x4C42_0040),
     "8x6": (8, 6, 1, 2, 1, 1, 0x4C42_0008),
+    "4x3": (4, 3, 0, 0, 1, 0, 0x4C42_0004),
 }
 
 LEVELS = 5

@@ -277,7 +277,7 @@ module hlsc_lbist_tb_cut #(
     capture_edges = 0;
     reset_edges = 0;
     at_speed_edges = 0;
-    table_name = "dv/tests/cases/hlsc_lbist_cut_64x128.tbl";
+    table_name = $sformatf("dv/tests/cases/hlsc_lbist_cut_%0dx%0d.tbl", CHAINS, CHAIN_LEN);
     void'($value$plusargs("cut_table=%s", table_name));
     read_table(table_name);
     init_kind = "unknown";

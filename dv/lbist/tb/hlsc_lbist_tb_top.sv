@@ -1,20 +1,22 @@
 `timescale 1ns / 1ps
 
-module hlsc_lbist_tb_top;
+module hlsc_lbist_tb_top #(
+    parameter int CHAINS = 64,
+    parameter int CHAIN_LEN = 128,
+    parameter int CHANNELS = 4,
+    parameter int PRPG_W = 32,
+    parameter int MISR_W = 32,
+    parameter int CUT_RST_CYCLES = 16
+);
   import hlsc_lbist_tb_pkg::*;
 
   `include "hlsc_lbist_keyon.svh"
 
   // GEOMETRY AND RESET PROFILE
-  // The block keeps its default parameters but for the key-on signature and mask, so these
-  // copies are the defaults of the specification, not taken from the block. CUT_RST_CYCLES
-  // is passed down, so that one entry can run the exit sequence at its upper limit.
-  localparam int CHAINS = 64;
-  localparam int CHAIN_LEN = 128;
-  localparam int CHANNELS = 4;
-  localparam int PRPG_W = 32;
-  localparam int MISR_W = 32;
-  parameter int CUT_RST_CYCLES = 16;
+  // The defaults are those of the specification, not taken from the block. The geometry and
+  // CUT_RST_CYCLES are passed down, so that a wrapper or an entry of the test list can run
+  // another parameter set. The key-on include holds the signature and mask of the default
+  // geometry only, so a key-on run needs that geometry.
   localparam int SE_SETTLE_MIN = 1;
   localparam logic [31:0] KEYON_SEED = 32'h2545_F491;
   localparam int KEYON_PATTERNS = 4096;
@@ -23,6 +25,7 @@ module hlsc_lbist_tb_top;
   localparam int KEYON_CAPTURE_PULSES = 2;
   localparam int MASK_WORDS = (CHAINS + 31) / 32;
   localparam logic [31:0] MISR_ONES = 32'((64'd1 << MISR_W) - 1);
+  localparam logic [CHAINS-1:0] KEYON_MASK = CHAINS'(TB_KEYON_MASK);
 
   // PORTS OF THE BLOCK
   logic                           clk = 1'b0;
@@ -61,7 +64,9 @@ module hlsc_lbist_tb_top;
   int unsigned                    failures = 0;
   int unsigned                    seed = 1;
   string                          test_name;
-  string                          cut_table = "dv/tests/cases/hlsc_lbist_cut_64x128.tbl";
+  string                          cut_table = $sformatf(
+      "dv/tests/cases/hlsc_lbist_cut_%0dx%0d.tbl", CHAINS, CHAIN_LEN
+  );
   longint                         last_access = -1;  // latest APB access phase
   longint                         start_access = -1;  // latest accepted START
   longint                         abort_access = -1;  // latest accepted ABORT
@@ -105,9 +110,14 @@ module hlsc_lbist_tb_top;
 
   // BLOCK
   hlsc_lbist_top #(
+      .CHAINS          (CHAINS),
+      .CHAIN_LEN       (CHAIN_LEN),
+      .CHANNELS        (CHANNELS),
+      .PRPG_W          (PRPG_W),
+      .MISR_W          (MISR_W),
       .CUT_RST_CYCLES  (CUT_RST_CYCLES),
       .KEYON_EXPECT    (TB_KEYON_EXPECT),
-      .KEYON_CHAIN_MASK(TB_KEYON_MASK)
+      .KEYON_CHAIN_MASK(KEYON_MASK)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -202,7 +212,7 @@ module hlsc_lbist_tb_top;
       .KEYON_SHIFT_DIV     (KEYON_SHIFT_DIV),
       .KEYON_SE_SETTLE     (KEYON_SE_SETTLE),
       .KEYON_CAPTURE_PULSES(KEYON_CAPTURE_PULSES),
-      .KEYON_CHAIN_MASK    (TB_KEYON_MASK)
+      .KEYON_CHAIN_MASK    (KEYON_MASK)
   ) u_cover (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -247,7 +257,7 @@ module hlsc_lbist_tb_top;
     shadow_pulses = KEYON_CAPTURE_PULSES;
     shadow_seed = KEYON_SEED;
     shadow_expect = TB_KEYON_EXPECT;
-    shadow_mask = TB_KEYON_MASK;
+    shadow_mask = KEYON_MASK;
     model_mask(shadow_mask);
   endfunction
 
@@ -453,6 +463,7 @@ module hlsc_lbist_tb_top;
   `include "hlsc_lbist_tb_tests.svh"
   `include "hlsc_lbist_tb_tests_b.svh"
   `include "hlsc_lbist_tb_tests_mut.svh"
+  `include "hlsc_lbist_tb_tests_corner.svh"
 
   initial begin
     bit known;
@@ -470,6 +481,7 @@ module hlsc_lbist_tb_top;
     run_tests_a(test_name, known);
     if (!known) run_tests_b(test_name, known);
     if (!known) run_tests_mut(test_name, known);
+    if (!known) run_tests_corner(test_name, known);
     if (!known) $fatal(1, "TEST FAILED: no test named '%s'", test_name);
 
     // Let the monitor process the last cycles

@@ -259,12 +259,13 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 
 ### Logic BIST
 
-- The testbench holds one configuration of the block, the default one (64 chains of 128, 4
-  channels, 32-bit PRPG and MISR), and one more with 255 CUT reset edges. Other parameter
-  sets are linted and elaborated, synthesized at 1,024 chains, and proved only at the small
-  size of the formal proofs. A settle floor above 1 is proved there (floor 2) but not
-  simulated, and the rule that CHAIN_MASK bits above the last chain read 0 cannot be reached
-  at 64 chains.
+- The testbench holds three configurations of the block: the default one (64 chains of 128,
+  4 channels, 32-bit PRPG and MISR), one with 255 CUT reset edges, and a small one (4 chains
+  of 3 cells, 2 channels, 8-bit PRPG and MISR, 2 CUT reset edges) that runs profile, fault,
+  reset and abort tests but no key-on or tester test. Other parameter sets are linted and
+  elaborated, synthesized at 1,024 chains, and proved only at the small size of the formal
+  proofs. A settle floor above 1 is proved there (floor 2) but not simulated, and the rule
+  that CHAIN_MASK bits above the last chain read 0 is not simulated.
 - Layout, its equivalence proof and the gate-level runs are at the default parameters only.
   The gate-level runs use a netlist synthesized with the testbench's key-on signature and
   mask, which takes 3,090 cells against the 3,578 of the laid-out netlist, and
