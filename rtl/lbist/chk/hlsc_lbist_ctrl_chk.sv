@@ -47,8 +47,8 @@ module hlsc_lbist_ctrl_chk
     (ate_mode |-> !(state inside {SEQ_IDLE, SEQ_START})) and
     (!ate_mode |-> state != SEQ_ATE));
 
-  // The last shift edge of a load counts to CHAIN_LEN, kept until the next load when it fits
-  // the counter, so only a load is held below CHAIN_LEN.
+  // The last shift edge of a load takes the count to CHAIN_LEN, or to 0 when CHAIN_LEN is a
+  // power of two, and the count holds there until the next load.
   a_shift_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == SEQ_LOAD) ? shift_count < CHAIN_LEN : shift_count <= CHAIN_LEN);
