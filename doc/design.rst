@@ -428,7 +428,9 @@ line or the NMI keeps them, and with the log nearly full the synchronizer raises
 last record until verification frees entries. The same request is raised for one cycle
 after every lead record that logs an event (``event_hold``, from the records on the lead
 commit port), so two lead cycles that log events are at least two cycles apart. One cycle
-can still log two events, a wake record in slot 0 followed by a trap in slot 1.
+can still log two events, a wake record in slot 0 followed by a trap in slot 1. When the
+wake record is load-class, a down counter (``wake_hold_q``) keeps the request for five
+cycles, because the trailing core cannot send that read before its delivery opens.
 
 Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
 (leaves at verification), tptr (next for the trailing core), mptr (next to match in a
@@ -446,10 +448,15 @@ Delivery steps through hold and open. In hold the fence stays at S. Once the cor
 retired S, the line or NMI is driven (for a marked wake event the lines and the NMI) and
 the fence opens to exactly S + 1 in the same cycle, which the core may use because it decides from the inputs of that cycle. When
 record S + 1 reaches the core's ``trace_in`` the line drops and the fence follows the lead
-again, or opens for the next event at once when the core already stands at it. The
-trailing core only gets events that the lead has passed. It needs two cycles for each
-event, and the lead's event cycles are at least two cycles apart, so the lag stays constant
-from one event to the next. The slack at S is L - 3 cycles, as the specification states.
+again, or opens for the next event at once when the core already stands at it. A trailing
+read accepted in the open step ends it in the same way, one cycle after the handshake. The
+fence admits only S + 1 then, so the read is that of S + 1, and the core contract makes the
+core retire it before any interrupt. The load replicator shows the handshake on
+``trail_rd``, and without it the reads after S + 1 would wait for the answer of S + 1,
+three cycles or more. The trailing core only gets events that the lead has passed. It needs
+two cycles for each event, five when S + 1 is load-class, and the lead's event cycles are at
+least as far apart, so the lag stays constant from one event to the next. The slack at S
+is L - 3 cycles, L - 7 when S + 1 is load-class, as the specification states.
 Two events logged in one lead cycle (a wake event at S and a trap at S + 1) take the
 trailing core three cycles. The WFI at S always retires in an earlier lead cycle than the
 pair, and the event hold takes the cycle after it, so a loop that logs such a pair in every

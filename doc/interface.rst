@@ -572,15 +572,43 @@ held at an older record. Pairs are evaluated in sequence order, at most two per 
 Cut-off. A trailing record is on time when it is on the trailing commit port no later than
 cycle P + L - 1, that is L - 1 cycles after its lead record. A record that arrives in the
 last allowed cycle is still seen, because the trailing FIFO passes a record to its head in
-the cycle it leaves ``trace_in``. The trailing core retires a record one cycle after its
-lead record at the earliest (see the fences), so the trailing core has L - 2 cycles of
-slack at every latency. At an interrupt event it has L - 3 cycles of slack at S, because
-it retires S + 1 in a cycle of its own, after S and before any later record. A trailing
-core that retires S no more than L - 2 cycles after the lead did, and takes the event in
-the cycle it is driven, retires S + 1 and the records after it by their cut-offs (see
-Three-step delivery). The trailing core therefore needs two cycles for each event, and the
-lead fence holds the lead for one cycle after every record that logs an event (see Fences),
-so this slack does not shrink from one event to the next.
+the cycle it leaves ``trace_in``. The trailing fence admits a record one cycle after its lead
+record at the earliest (see Fences), so a record that is not load-class has L - 2 cycles of
+slack at every latency.
+
+A load-class record also waits for its read. The read can be presented from the first cycle
+in which the fence admits the record, and the load replicator answers it in the third cycle
+after its AR handshake at the earliest. The entry is always filled by then, because the lead
+port fills it before the lead's own answer. While RREADY is high and the reads are single
+beats, every answer comes exactly in the third cycle after its handshake, one a cycle. A
+trailing core therefore meets the cut-off of a load-class record when it presents the read
+no later than cycle P + L - 5, keeps RREADY high, and retires the record no later than the
+cycle after the R beat. The read has L - 6 cycles of slack, 2 at L = 8. A read of an illegal
+form with ARLEN not 0 is answered with ARLEN + 1 beats and delays every later answer by
+ARLEN cycles.
+
+At an interrupt event the trailing fence admits nothing after S until step 2 of the delivery,
+which starts in cycle d, and nothing after S + 1 until step 3 (see Three-step delivery). When
+S + 1 is not load-class, the trailing core has L - 3 cycles of slack at S, because it retires
+S + 1 in a cycle of its own, after S and before any later record. A trailing core that
+retires S no more than L - 2 cycles after the lead did, and takes the event in the cycle it
+is driven, retires S + 1 and the records after it by their cut-offs. When S + 1 is
+load-class (a wake event whose next record is a load), its read cannot be presented before
+cycle d. The trailing core must then retire S no more than L - 6 cycles after the lead did
+and present the read of S + 1 in cycle d, which leaves L - 7 cycles of slack at S, 1 at
+L = 8. Step 3 starts in the cycle after that read is accepted, so the reads of S + 2 onwards
+are not held up by the answer of S + 1. The trailing core takes two cycles for an event whose
+record S + 1 is not load-class, and five for one whose record S + 1 is (the read in d, its
+answer in d + 3, S + 1 retired in d + 4). The lead fence holds the lead for one cycle after a
+record that logs an event and for five after a load-class record that logs a wake event (see
+Fences), so outside a replay this slack does not shrink from one event to the next.
+
+For example, at L = 8 a lead whose record 0x10 is a WFI retires the load 0x11 in cycle 135,
+is held in cycles 136 to 140, and retires the loads 0x12 and 0x13 in 141. A trailing core
+that retired 0x10 by 136 gets step 2 in 137 and presents the read of 0x11 in that cycle. Step
+3 starts in 138. The answer comes in 140 and 0x11 retires in 141, before its cut-off 142. The
+reads of 0x12 and 0x13 are accepted in 142 and 143 and answered in 145 and 146, and both loads
+retire by 147, before their cut-off 148.
 
 A lead cycle that logs two events, a wake event at S and an IRQ or NMI event at S + 1, keeps
 this slack. Records S + 1 and S + 2 fill both slots of that cycle, so the WFI at S was
@@ -588,9 +616,27 @@ retired in an earlier lead cycle. A trailing core that retires S no more than L 
 after the lead therefore retires S no more than L - 3 cycles after the lead cycle of the
 pair, S + 1 no more than L - 2 cycles and S + 2 no more than L - 1 cycles after it. S + 2
 meets its cut-off, in the last allowed cycle when the trailing core lags by the full L - 2
-at S. For example, at L = 8 a lead that retires the WFI in cycle 100 and the pair in cycle
-101 lets the trailing core retire the WFI in 106, S + 1 in 107 and the trap in 108, the
-cut-off of the pair.
+at S. For example, at L = 8 a lead that retires the WFI in cycle 100 and the pair in 101
+lets the trailing core retire the WFI in 106, S + 1 in 107 and the trap in 108, the
+cut-off of the pair. When S + 1 is load-class, a trailing core that retires S no more than
+L - 6 cycles after the lead retires it no more than L - 7 cycles after the lead cycle e of
+the pair. It presents the read of S + 1 by e + L - 6 and retires S + 1 by e + L - 2, and step
+2 of the second event lets it retire the trap S + 2 by e + L - 1, its cut-off. The pair then
+takes the trailing core seven cycles, and the lead its own cycle, the cycle of the WFI and
+five cycles of hold.
+
+Two load patterns lie outside these bounds, even for a trailing core that meets them:
+
+- The trailing AR takes one read a cycle, while the lead can retire two load-class records a
+  cycle from reads it accepted earlier. Even a trailing core that presents every read in the
+  cycle its record is admitted misses a cut-off when the lead retires more than m + L - 6
+  load-class records in m consecutive cycles, for example six in three cycles at L = 8. The
+  lead keeps at most 8 reads accepted and not retired and gets one read accepted a cycle, so
+  it retires at most m + 7 such records in m cycles, and this happens only at L = 8 to 12.
+- In a replay the lead is not held after an event, and its delivery steps pace it instead.
+  A replaying lead whose read of S + 1 at a wake event is answered from a retained entry
+  takes three cycles per event, and d is max(u + 1, e + 3) for the trailing core. A run of k
+  such wake events can pull the trailing core past a cut-off below L = 2k + 6.
 
 Outcomes, checked in this order for each record:
 
@@ -672,7 +718,8 @@ cycle c + 1.
    * - lead, asleep with its lines kept and the event log nearly full
      - 1
      - ``lead_last``
-   * - lead, the cycle after a record that logs an event
+   * - lead, the cycle after a record that logs an event, or the five cycles after a
+       load-class record that logs a wake event
      - 1
      - ``lead_last``
    * - lead, halt (rollback, resync or safe state) and resync drain
@@ -713,12 +760,15 @@ The lead fence is low from the first cycle after reset. It closes for four limit
   port carried a record that logs an event (an IRQ or NMI trap record, or the record after
   a WFI). The trailing core takes two cycles for each event, so without it a lead that logs
   an event every cycle, such as a WFI loop that wakes at once, would pull a trailing core
-  that lags by L - 2 cycles past its cut-off. Each interrupt and wake-up costs the lead at
-  most one cycle.
+  that lags by L - 2 cycles past its cut-off. When the record after the WFI is load-class,
+  the limit lasts five cycles instead, because the trailing core cannot present the read of
+  that record before step 2 of the delivery and takes five cycles for the event (see
+  Cut-off). Each interrupt and wake-up costs the lead at most one cycle, and a wake-up
+  whose next record is load-class at most five.
 
-An event is undelivered from the cycle after its lead record S + 1 appears on the lead port,
-so the trailing fence of that cycle already holds at S. The trailing fence therefore never
-passes an undelivered event.
+An event is undelivered from the cycle after its lead record S + 1 appears on the lead port
+until step 3 of its delivery starts, so the trailing fence of that first cycle already holds
+at S. The trailing fence therefore never passes an undelivered event.
 
 Halt and state load
 -------------------
@@ -860,9 +910,14 @@ steps:
    can retire S + 1 at once. That record must be the trap record (for a wake, the record
    after the WFI).
 3. In the cycle after record S + 1 appears on the core's port, the lines and the NMI drop
-   and the fence follows its normal rule again, up to the next event. They never drop later
-   than the fence passes S + 1, so a core whose record S + 1 is an MRET does not take the
-   NMI of a wake event after it.
+   and the fence follows its normal rule again, up to the next event. For the trailing core
+   this also happens in the cycle after a trailing read is accepted (``s_trail_arvalid``
+   and ``s_trail_arready`` high) while step 2 is open. The fence admits nothing after S + 1
+   in step 2, so that read is the read of S + 1, and by the core contract the core retires
+   S + 1 as that load before it takes any interrupt. Its decision at S + 1 is therefore
+   made, and it can present the reads of S + 2 onwards while the read of S + 1 is open. The
+   lines never drop later than the fence passes S + 1, so a core whose record S + 1 is an
+   MRET does not take the NMI of a wake event after it.
 
 Let u be the cycle in which the core retired S (or, when it resumed from a state load right
 after S, the cycle in which ``halt_req`` fell), and e the cycle in which the lead record
@@ -939,7 +994,10 @@ S = 100:
 
 Lead record 101 has D = 12 + 1 + 16 = 29, so trailing record 101 was due by cycle 27. The
 tightest case has the lead retire S and S + 1 in one cycle e and the trailing core retire S
-in e + L - 2. Then d = e + L - 1, and S + 1 meets its cut-off in the last allowed cycle.
+in e + L - 2. Then d = e + L - 1, and S + 1 meets its cut-off in the last allowed cycle. When
+S + 1 is a load, the tightest case has the trailing core retire S in e + L - 6 and present
+the read of S + 1 in d = e + L - 5. Step 3 starts in e + L - 4, the answer comes in
+e + L - 2, and S + 1 retires in e + L - 1.
 
 Wake events rely on level interrupts that stay asserted until software clears them. A line
 that drops by itself between the lead's wake and its next boundary can make the trailing
