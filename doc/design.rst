@@ -95,6 +95,8 @@ How the units meet
 - ``cfg_bus`` (``hlsc_cfg_if``) carries the active configuration from the registers.
 - ``lead_axi``, ``trail_axi``, ``mem_axi`` (``hlsc_axi_if``) are the three AXI4 ports.
 - ``split_axi`` (``hlsc_axi_if``) carries the trailing traffic to the mux in split mode.
+- ``trail_rd`` (``hlsc_trail_rd_if``) shows the trailing AR handshake to the interrupt
+  synchronizer.
 
 Trace ingress
 -------------

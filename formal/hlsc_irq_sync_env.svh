@@ -12,6 +12,7 @@
   hlsc_verify_if verify ();
   hlsc_fence_if fence ();
   hlsc_ctl_if ctl ();
+  hlsc_trail_rd_if trail_rd ();
 
   logic [IRQ_W-1:0] lead_irq;
   logic             lead_nmi;
@@ -39,6 +40,7 @@
       .nmi_in         (nmi_in),
       .lead_rec       (lead_rec),
       .trail_rec      (trail_rec),
+      .trail_rd       (trail_rd),
       .verify         (verify),
       .fence          (fence),
       .ctl            (ctl),
@@ -149,6 +151,7 @@
   assign trail_rec.valid         = trail_valid_q;
   assign trail_rec.rec           = trail_recs_q;
   assign trail_rec.last_seq      = trail_last_q;
+  assign trail_rd.accept         = trail_read;
 
   // VERIFICATION
   // In sequence order, only of records both cores retired

@@ -12,6 +12,7 @@ module hlsc_irq_sync_proof
     input logic [          1:0][4:0] lead_cause,
     input logic [          1:0]      trail_count,
     input logic [          1:0]      verify_count,
+    input logic                      trail_read,    // a trailing read is accepted
     input logic                      track
 );
 
@@ -107,6 +108,8 @@ module hlsc_irq_sync_proof
         trail_recs[1].seq, trail_fence_seq
     ));
     assume (in_order(ver_peek_last, trail_last_q) && in_order(trail_last_q, lead_last_q));
+    // A read belongs to an admitted record that the core has not retired yet
+    assume (!trail_read || !trail_fence_en || seq_before(trail_peek_last, trail_fence_seq));
   end
 
   // TRACKED EVENT
@@ -162,6 +165,9 @@ module hlsc_irq_sync_proof
                         trail_valid[1] && trail_recs[1].seq == event_q.seq + 1'b1) ||
               (delivered && driven && trail_fence_seq == event_q.seq + 1'b1 &&
                trail_last_q == event_q.seq));
+      p_read_delivers :
+      assert (!due || !(trail_read && trail_fence_seq == event_q.seq + 1'b1 &&
+                        trail_last_q == event_q.seq) || delivered);
       p_open_at_seq :
       assert (!due || !(trail_fence_en && trail_fence_seq == event_q.seq + 1'b1) ||
               (driven && trail_last_q == event_q.seq));
@@ -197,6 +203,7 @@ module hlsc_irq_sync_proof
       c_delivered_after_high : cover (due && delivered && high_seen_q && event_q.kind == EVT_WAKE);
       c_wrapped : cover (due && delivered && wraps_q == 2'd1);
       c_nmi_delivered : cover (due && delivered && event_q.kind == EVT_NMI);
+      c_read_delivered : cover (due && delivered && trail_read && trail_valid == '0);
       c_high : cover (occupancy == ptr_t'(LOG_MAX));
       c_lead_held : cover (lead_fence_en_q && asleep_q && lead_count == 2'd0 && lead_irq != '0);
       c_wrapped_twice : cover (high_seen_q && head_wraps_q == 2'd2);

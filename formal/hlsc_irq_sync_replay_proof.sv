@@ -33,6 +33,11 @@ module hlsc_irq_sync_replay_proof
     PH_END
   } phase_e;
 
+  // The replay walk is proved without trailing reads, which the delivery proof covers
+  logic trail_read;
+
+  assign trail_read = 1'b0;
+
   // Units, cores and verification, which use DEPTH and seq_t from above
   `include "hlsc_irq_sync_env.svh"
 

@@ -20,6 +20,7 @@ rtl/hlsc_fm_if.sv
 rtl/hlsc_werr_if.sv
 rtl/hlsc_ctl_if.sv
 rtl/hlsc_evt_if.sv
+rtl/hlsc_trail_rd_if.sv
 rtl/hlsc_ram_1r1w.sv
 rtl/hlsc_sync.sv
 rtl/hlsc_trace_in.sv

@@ -15,6 +15,7 @@ module hlsc_irq_sync
     input  logic                              nmi_in,
            hlsc_rec_if.snk                    lead_rec,
            hlsc_rec_if.snk                    trail_rec,
+           hlsc_trail_rd_if.irq               trail_rd,
            hlsc_verify_if.snk                 verify,
            hlsc_fence_if.irq                  fence,
            hlsc_ctl_if.irq                    ctl,
@@ -32,6 +33,8 @@ module hlsc_irq_sync
   localparam int unsigned PTR_W = EVT_PTR_W + 1;  // wrap bit on top
   localparam int unsigned NMI_CNT_W = 2;
   localparam int unsigned NMI_CNT_MAX = (1 << NMI_CNT_W) - 1;
+  localparam int unsigned WAKE_HOLD = 4;  // lead cycles held after the first, for a load-class wake
+  localparam int unsigned WAKE_HOLD_W = 3;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [NMI_CNT_W-1:0] nmi_cnt_t;
@@ -56,6 +59,10 @@ module hlsc_irq_sync
       if (code == IRQ_CAUSE[i]) line[i] = 1'b1;
     end
     return line;
+  endfunction
+
+  function automatic logic load_class(input rec_kind_e kind, input logic laf);
+    return (kind == KIND_LOAD) || ((kind == KIND_TRAP) && laf);
   endfunction
 
   function automatic logic is_trap_evt(input rec_kind_e kind, input trap_kind_e trap_kind);
@@ -111,6 +118,7 @@ module hlsc_irq_sync
   logic trail_nmi_q;
   logic trail_fence_en_q;
   logic [SEQ_W-1:0] trail_fence_seq_q;
+  logic [WAKE_HOLD_W-1:0] wake_hold_q;  // lead cycles still held after a load-class wake record
 
   // EVENT LOG
   hlsc_evt_if #(.DEPTH(EVT_DEPTH)) evt ();
@@ -256,8 +264,10 @@ module hlsc_irq_sync
   assign trail_after_nmi = after_in_log ? evt.entry_nmi[slot_of(tptr_q+1'b1)] : evt.fresh_nmi;
   assign trail_ready = cur_in_log ? tptr_q != evt.mptr : fresh_ready;
   assign trail_ready_after = after_in_log ? (tptr_q + 1'b1) != evt.mptr : fresh_ready;
-  // The trailing fence admits exactly S + 1 in the open step, so any record is that one
-  assign trail_advance = tstep_q == STEP_OPEN && trail_rec.peek_valid[0];
+  // The trailing fence admits exactly S + 1 in the open step, so any record or read is that
+  // one. The core retires a load whose read was accepted before any interrupt, so the step
+  // can end at the read and the reads after S + 1 need not wait for its answer.
+  assign trail_advance = tstep_q == STEP_OPEN && (trail_rec.peek_valid[0] || trail_rd.accept);
 
   always_comb begin
     tptr_next  = tptr_q;
@@ -389,7 +399,31 @@ module hlsc_irq_sync
   // The trailing core takes two cycles for each event, so the lead is held for one cycle
   // after a record that logs one. Without it a WFI loop that wakes at once would pull a
   // trailing core that lags by L - 2 past its cut-off.
-  assign event_hold = lockstep && !replay_masked && (port_evt != '0);
+  assign event_hold = lockstep && !replay_masked && ((port_evt != '0) || wake_hold_q != '0);
+
+  // LOAD-CLASS WAKE HOLD
+  // The trailing core sends the read of a load-class wake record only once its delivery opens
+  // and gets the answer three cycles later, so it takes five cycles for such an event. The
+  // lead is held for five cycles, the first by the port record and four by the count.
+  logic [WAKE_HOLD_W-1:0] wake_hold_next;
+  logic                   wake_load;
+
+  assign wake_load = lockstep &&
+      ((lead_rec.peek_valid[0] && youngest_wfi &&
+        load_class(lead_rec.peek_rec[0].kind, lead_rec.peek_rec[0].laf)) ||
+       (lead_rec.peek_valid[1] && lead_rec.peek_rec[0].kind == KIND_WFI &&
+        load_class(lead_rec.peek_rec[1].kind, lead_rec.peek_rec[1].laf)));
+
+  always_comb begin
+    wake_hold_next = wake_hold_q;
+    if (wake_hold_q != '0) wake_hold_next = wake_hold_q - 1'b1;
+    if (wake_load && !replay_masked) wake_hold_next = WAKE_HOLD_W'(WAKE_HOLD);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wake_hold_q <= '0;
+    else wake_hold_q <= wake_hold_next;
+  end
 
   // Lead fence request, registered by the recovery sequencer
   assign fence.evt_hold = replay_hold || full_hold || event_hold;

@@ -14,6 +14,7 @@ module hlsc_load_repl
           hlsc_lq_if.repl    lq,
           hlsc_verify_if.snk verify,
           hlsc_rec_if.snk    trail_rec,
+          hlsc_trail_rd_if.repl trail_rd,
           hlsc_fault_if.src  fault
 );
 
@@ -77,6 +78,7 @@ module hlsc_load_repl
   assign axi.arready = rst_n && !ar_full && (open_q != OPEN_W'(OPEN_MAX)) && !halt_wait;
   assign ar_fire = axi.arvalid && axi.arready;
   assign r_done = axi.rvalid && axi.rready && axi.rlast;
+  assign trail_rd.accept = ar_fire;
 
   hlsc_load_repl_skid #(
       .WIDTH($bits(ar_entry_t))

@@ -226,6 +226,7 @@ module hlsc_top
   hlsc_fm_if     fm_bus ();
   hlsc_werr_if   werr_bus ();
   hlsc_ctl_if    ctl_bus ();
+  hlsc_trail_rd_if trail_rd ();
 
   hlsc_axi_if #(.ID_W(AXI_ID_W))  lead_axi ();
   hlsc_axi_if #(.ID_W(AXI_ID_W))  trail_axi ();
@@ -484,6 +485,7 @@ module hlsc_top
       .lq       (lq_bus),
       .verify   (verify_bus),
       .trail_rec(trail_rec),
+      .trail_rd (trail_rd),
       .fault    (repl_fault)
   );
 
@@ -508,6 +510,7 @@ module hlsc_top
       .nmi_in         (nmi_in),
       .lead_rec       (lead_rec),
       .trail_rec      (trail_rec),
+      .trail_rd       (trail_rd),
       .verify         (verify_bus),
       .fence          (fence_bus),
       .ctl            (ctl_bus),

@@ -25,6 +25,7 @@ bind hlsc_irq_sync hlsc_irq_sync_chk #(
     .trail_peek       (trail_rec.peek_last_seq),
     .trail_first_valid(trail_rec.peek_valid[0]),
     .trail_first_seq  (trail_rec.peek_rec[0].seq),
+    .trail_read       (trail_rd.accept),
     .evt_hold         (fence.evt_hold),
     .evt_seq          (fence.evt_seq),
     .evt_valid        (ctl.evt_valid),

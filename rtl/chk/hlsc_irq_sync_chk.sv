@@ -30,6 +30,7 @@ module hlsc_irq_sync_chk
     input logic      [SEQ_W-1:0] trail_peek,
     input logic                  trail_first_valid,
     input logic      [SEQ_W-1:0] trail_first_seq,
+    input logic                  trail_read,
     input logic                  evt_hold,
     input logic      [SEQ_W-1:0] evt_seq,
     input logic                  evt_valid,
@@ -65,6 +66,10 @@ module hlsc_irq_sync_chk
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic takes_event(input hlsc_rec_t r);
     return r.kind == KIND_TRAP && r.trap_kind inside {TRAP_IRQ, TRAP_NMI};
+  endfunction
+
+  function automatic logic load_class(input hlsc_rec_t r);
+    return r.kind == KIND_LOAD || (r.kind == KIND_TRAP && r.laf);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -172,7 +177,9 @@ module hlsc_irq_sync_chk
       trail_peek
   ) == $past(
       trail_evt.seq
-  ) + 1'b1);
+  ) + 1'b1 || $past(
+      trail_read && trail_peek == trail_evt.seq
+  ));
 
   // A core in the open step retires S + 1 first
   a_trail_open_admits_one :
@@ -309,6 +316,21 @@ module hlsc_irq_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lockstep && !halting && !replay && !replay_q && port_event |->
       evt_hold && evt_seq == lead_peek);
+
+  // A load-class record after a WFI holds the lead for five cycles
+  logic port_wake_load;
+  logic wake_load;
+
+  assign port_wake_load =
+      (lead_peek_valid[0] && prev_wfi && load_class(lead_peek_rec[0])) ||
+      (lead_peek_valid[1] && lead_peek_rec[0].kind == KIND_WFI && load_class(lead_peek_rec[1]));
+  assign wake_load = lockstep && !halting && !replay && !replay_q && port_wake_load;
+
+  a_wake_load_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep && !halting && !replay && !replay_q &&
+      ($past(wake_load, 1) || $past(wake_load, 2) || $past(wake_load, 3) || $past(wake_load, 4))
+      |-> evt_hold && evt_seq == lead_peek);
 
   a_evt_hold_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

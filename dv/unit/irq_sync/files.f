@@ -6,6 +6,7 @@ rtl/hlsc_verify_if.sv
 rtl/hlsc_fence_if.sv
 rtl/hlsc_ctl_if.sv
 rtl/hlsc_evt_if.sv
+rtl/hlsc_trail_rd_if.sv
 rtl/hlsc_sync.sv
 rtl/hlsc_irq_log.sv
 rtl/hlsc_irq_sync.sv

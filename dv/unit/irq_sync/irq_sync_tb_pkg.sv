@@ -71,6 +71,8 @@ package irq_sync_tb_pkg;
     bit    masked[int];    // numbers at which the program keeps interrupts disabled
     bit    inserted[int];  // numbers at which the program holds an extra WFI
     int    nmi_wfi_at;     // an NMI handler with this many records left runs a WFI, 0 for none
+    bit    quiet;          // a read is accepted, so no interrupt up to quiet_until
+    logic  [SEQ_W-1:0] quiet_until;
 
     function new(string name);
       this.name   = name;
@@ -90,11 +92,13 @@ package irq_sync_tb_pkg;
       arch.nmi_active   = 1'b0;
       arch.nmi_wfi_left = 0;
       sleeping          = 1'b0;
+      quiet             = 1'b0;
     endfunction
 
     function void load(arch_t state);
       arch     = state;
       sleeping = 1'b0;
+      quiet    = 1'b0;
     endfunction
 
     // Interrupts are enabled outside handlers, except in one quarter of the code
@@ -130,6 +134,12 @@ package irq_sync_tb_pkg;
       item.seq = n;
       take_nmi = nmi && !arch.nmi_active;
       take_irq = irq != '0 && mie_on(n);
+      // A core retires a load whose read was accepted before it takes any interrupt
+      if (quiet && seq_at_or_before(n, quiet_until)) begin
+        take_nmi = 1'b0;
+        take_irq = 1'b0;
+        if (n == quiet_until) quiet = 1'b0;
+      end
       if (take_nmi) begin
         item.kind       = KIND_TRAP;
         item.trap_kind  = TRAP_NMI;
@@ -180,6 +190,32 @@ package irq_sync_tb_pkg;
       end
       arch.next_seq = n + 1'b1;
       return item;
+    endfunction
+
+    // The next records as the core would retire them, the first with these inputs and the
+    // later ones without an interrupt, up to and including a WFI. The state is kept.
+    function void predict(logic [IRQ_W-1:0] irq, bit nmi, int count, ref item_t out[$]);
+      arch_t             saved;
+      bit                saved_sleeping;
+      bit                saved_quiet;
+      logic  [SEQ_W-1:0] saved_until;
+      out            = {};
+      saved          = arch;
+      saved_sleeping = sleeping;
+      saved_quiet    = quiet;
+      saved_until    = quiet_until;
+      if (!sleeping || irq != '0 || nmi) begin
+        for (int k = 0; k < count; k++) begin
+          item_t item;
+          item = (k == 0) ? next_item(irq, nmi) : next_item('0, 1'b0);
+          out.push_back(item);
+          if (item.kind == KIND_WFI) break;
+        end
+      end
+      arch        = saved;
+      sleeping    = saved_sleeping;
+      quiet       = saved_quiet;
+      quiet_until = saved_until;
     endfunction
 
     // Retire up to width records under the fence

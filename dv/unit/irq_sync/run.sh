@@ -25,6 +25,8 @@ sync_runs=(
   "lag8         13  +cycles=20000 +lat=8 +trail_lag=6 +cutoff +rollback=0"
   "lag16        14  +cycles=20000 +lat=16 +trail_lag=14 +cutoff +rollback=0 +line_idle=100"
   "lag8_late    16  +cycles=20000 +lat=8 +trail_lag=7 +late_cutoff +rollback=0"
+  "reads8       31  +cycles=20000 +lat=8 +reads +line_idle=60 +rollback=900"
+  "reads_fast   32  +cycles=20000 +lat=8 +reads +stall=0 +trail_lag=1 +line_idle=30 +rollback=0"
   "nmi_replay   21  +cycles=1000 +case=nmi_replay +nmi=0 +line_idle=0 +rollback=0 +stall=0"
   "nmi_drop     22  +cycles=1000 +case=nmi_drop +nmi=0 +line_idle=0 +rollback=0 +stall=0"
   "nmi_wfi_detect    23  +cycles=1000 +case=nmi_wfi_detect +nmi=0 +line_idle=0 +rollback=0 +stall=0 +lat=200"

@@ -27,10 +27,14 @@ module tb_irq_replay;
   hlsc_verify_if verify_bus ();
   hlsc_fence_if fence_bus ();
   hlsc_ctl_if ctl_bus ();
+  hlsc_trail_rd_if trail_rd ();
   hlsc_fm_if fm_bus ();
   hlsc_shadow_if shadow_bus ();
   hlsc_fault_if rcv_fault ();
   hlsc_time_if time_bus ();
+
+  // The trailing core of these cases retires no loads
+  assign trail_rd.accept = 1'b0;
 
   logic [          1:0]               lead_valid;
   logic [          1:0][    XLEN-1:0] lead_insn;
@@ -125,6 +129,7 @@ module tb_irq_replay;
       .nmi_in         (1'b0),
       .lead_rec       (lead_rec),
       .trail_rec      (trail_rec),
+      .trail_rd       (trail_rd),
       .verify         (verify_bus),
       .fence          (fence_bus),
       .ctl            (ctl_bus),

@@ -25,6 +25,7 @@ module tb_irq_sync;
   string       scenario;  // directed case run before the random traffic
   int          handler_wfi;  // records left in the NMI handler at its WFI, 1 puts MRET right after
   int          chain_stride;  // records from one WFI to the next in the WFI stretch
+  bit          reads;  // the trailing core reads its loads, answered three cycles later
   int unsigned seed;
 
   // CLOCK AND RESET
@@ -41,6 +42,7 @@ module tb_irq_sync;
   hlsc_verify_if verify_bus ();
   hlsc_fence_if fence_bus ();
   hlsc_ctl_if ctl_bus ();
+  hlsc_trail_rd_if trail_rd ();
 
   logic [IRQ_EXT_W-1:0] irq_in;
   logic                 nmi_in;
@@ -60,6 +62,7 @@ module tb_irq_sync;
       .nmi_in         (nmi_in),
       .lead_rec       (lead_rec),
       .trail_rec      (trail_rec),
+      .trail_rd       (trail_rd),
       .verify         (verify_bus),
       .fence          (fence_bus),
       .ctl            (ctl_bus),
@@ -191,6 +194,15 @@ module tb_irq_sync;
   int lead_nmis;
   int trail_nmis_taken;
 
+  // Trailing reads, by record number
+  longint read_at[int];  // AR handshake
+  longint read_ready[int];  // first cycle the load may retire
+  int reads_accepted;
+  int read_steps;  // step 3 started by the read of S + 1
+  int wake_reads;  // of those, at a wake event with S retired within L - 6 cycles
+  int reads_ahead;  // reads of records after S + 1 while the read of S + 1 was open
+  int read_of_next;  // the record S + 1 whose read ended its step, -1 when none is open
+
   assign cfg_bus.cfg.mode       = mode;
   assign cfg_bus.cfg.mode_next  = mode;
   assign cfg_bus.cfg.latency    = LAT_W'(latency);
@@ -309,8 +321,17 @@ module tb_irq_sync;
     trail_rec.peek_last_seq = '1;
     trail_rec.peek_valid    = '0;
     trail_rec.peek_rec      = '0;
+    trail_rd.accept         = 1'b0;
     verify_bus.valid        = '0;
     verify_bus.rec          = '0;
+    clear_reads();
+  endtask
+
+  task automatic clear_reads();
+    read_at.delete();
+    read_ready.delete();
+    read_of_next = -1;
+    trail.quiet  = 1'b0;
   endtask
 
   // EXPECTED EVENTS FROM THE LEAD RECORDS NOW ON THE PORT
@@ -503,6 +524,63 @@ module tb_irq_sync;
     end
   endtask
 
+  // TRAILING READS
+  // A load retires no earlier than the cycle of its R beat, three cycles after the handshake.
+  // One read a cycle is presented, for the oldest load that the fence admits, and the core
+  // then retires every record up to that load without an interrupt.
+  task automatic trail_reads(ref int width);
+    item_t pred[$];
+    int    open;
+    trail.predict(trail_irq, trail_nmi, 8, pred);
+    foreach (pred[k]) begin
+      int n;
+      n = int'(pred[k].seq);
+      if (k < width && pred[k].kind == KIND_LOAD &&
+          !(read_ready.exists(n) && cycle >= read_ready[n])) begin
+        width = k;
+        break;
+      end
+    end
+    open = read_at.size();
+    if (trail_stop || busy || halt_next || flush || seq_load || open >= 8) return;
+    foreach (pred[k]) begin
+      int n;
+      n = int'(pred[k].seq);
+      if (trail_fence_en && !seq_at_or_before(pred[k].seq, trail_fence_seq)) break;
+      if (!(pred[k].kind inside {KIND_LOAD, KIND_OTHER})) break;
+      if (pred[k].kind == KIND_LOAD && !read_at.exists(n)) begin
+        trail_rd.accept  = 1'b1;
+        read_at[n]       = cycle;
+        read_ready[n]    = cycle + 3 + pick(2);
+        trail.quiet      = 1'b1;
+        trail.quiet_until = pred[k].seq;
+        reads_accepted++;
+        if (read_of_next >= 0 && n != read_of_next) reads_ahead++;
+        // The read of S + 1 ends the step, so the event is taken
+        if (trail_todo.size() != 0 && pred[k].seq == trail_todo[0].seq + 1'b1) begin
+          logic [SEQ_W-1:0] at;
+          at = trail_todo[0].seq;
+          read_steps++;
+          read_of_next = n;
+          if (trail_todo[0].kind == EVT_WAKE && trail_cycle.exists(int'(at)) &&
+              lead_cycle.exists(int'(at)) && lead_cycle.exists(n) &&
+              trail_cycle[int'(at)] <= lead_cycle[int'(at)] + latency - 6) begin
+            wake_reads++;
+            if (cycle > lead_cycle[n] + latency - 5) begin
+              fail($sformatf(
+                   "read of %0d after the wake at %0d in cycle %0d, later than %0d",
+                   n, at, cycle, lead_cycle[n] + latency - 5));
+            end
+          end
+          void'(trail_todo.pop_front());
+          void'(todo_late.pop_front());
+          void'(todo_nmi.pop_front());
+        end
+        break;
+      end
+    end
+  endtask
+
   // RETIREMENTS OF THIS CYCLE
   task automatic retire_cores();
     item_t items[$];
@@ -590,6 +668,8 @@ module tb_irq_sync;
       end
     end
     if (trail_stop || flush || seq_load) width = 0;
+    trail_rd.accept = 1'b0;
+    if (reads && mode != MODE_SPLIT) trail_reads(width);
     trail.step(trail_irq, trail_nmi, trail_fence_en, trail_fence_seq, width, items, snaps);
     foreach (items[k]) begin
       int n;
@@ -681,6 +761,11 @@ module tb_irq_sync;
       end
       trail_cycle[n] = cycle;
       trail_last = items[k].seq;
+      if (read_at.exists(n)) begin
+        read_at.delete(n);
+        read_ready.delete(n);
+      end
+      if (n == read_of_next) read_of_next = -1;
     end
     trail_commit = items;
     trail_rec.peek_last_seq = trail_last;
@@ -819,6 +904,7 @@ module tb_irq_sync;
     todo_nmi   = {};
     todo_valid = 1'b0;
     flush      = 1'b1;
+    clear_reads();
     tick();
     flush    = 1'b0;
     wfi_open = 1'b0;
@@ -998,6 +1084,7 @@ module tb_irq_sync;
     trail_stop = 1'b1;
     repeat (4) tick(1'b1);
     flush = 1'b1;
+    clear_reads();
     tick(1'b1);
     flush = 1'b0;
     state = lead.arch;
@@ -1421,6 +1508,7 @@ module tb_irq_sync;
     if (!$value$plusargs("case=%s", scenario)) scenario = "";
     if (!$value$plusargs("handler_wfi=%d", handler_wfi)) handler_wfi = 20;
     if (!$value$plusargs("chain_stride=%d", chain_stride)) chain_stride = 1;
+    reads       = $test$plusargs("reads");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
     lead = new("lead");
@@ -1477,6 +1565,13 @@ module tb_irq_sync;
     if (late_cutoff) begin
       $display("%0d records one cycle late after S or S + 1 at its cut-off", late_events);
       if (late_events == 0) fail("no record followed S or S + 1 at its cut-off");
+    end
+    if (reads) begin
+      $display("%0d trailing reads, %0d ended a step (%0d at a wake within L - 6), %0d past an open S + 1",
+               reads_accepted, read_steps, wake_reads, reads_ahead);
+      if (read_steps == 0 || reads_ahead == 0) fail("no read ended a step and passed an open S + 1");
+      // A paced trailing core also keeps within L - 6 cycles at some wake events
+      if (trail_lag >= 0 && wake_reads == 0) fail("no read of S + 1 at a wake within L - 6");
     end
     if (diverge) begin
       $display(
