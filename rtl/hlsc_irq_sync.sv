@@ -33,8 +33,8 @@ module hlsc_irq_sync
   localparam int unsigned PTR_W = EVT_PTR_W + 1;  // wrap bit on top
   localparam int unsigned NMI_CNT_W = 2;
   localparam int unsigned NMI_CNT_MAX = (1 << NMI_CNT_W) - 1;
-  localparam int unsigned WAKE_HOLD = 4;  // lead cycles held after the first, for a load-class wake
-  localparam int unsigned WAKE_HOLD_W = 3;
+  localparam int unsigned EVENT_HOLD = 4;  // lead cycles held after the first, after an event record
+  localparam int unsigned EVENT_HOLD_W = 3;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [NMI_CNT_W-1:0] nmi_cnt_t;
@@ -59,10 +59,6 @@ module hlsc_irq_sync
       if (code == IRQ_CAUSE[i]) line[i] = 1'b1;
     end
     return line;
-  endfunction
-
-  function automatic logic load_class(input rec_kind_e kind, input logic laf);
-    return (kind == KIND_LOAD) || ((kind == KIND_TRAP) && laf);
   endfunction
 
   function automatic logic is_trap_evt(input rec_kind_e kind, input trap_kind_e trap_kind);
@@ -118,7 +114,7 @@ module hlsc_irq_sync
   logic trail_nmi_q;
   logic trail_fence_en_q;
   logic [SEQ_W-1:0] trail_fence_seq_q;
-  logic [WAKE_HOLD_W-1:0] wake_hold_q;  // lead cycles still held after a load-class wake record
+  logic [EVENT_HOLD_W-1:0] event_hold_q;  // lead cycles still held after an event record
 
   // EVENT LOG
   hlsc_evt_if #(.DEPTH(EVT_DEPTH)) evt ();
@@ -396,33 +392,32 @@ module hlsc_irq_sync
   // instead, because a lead whose next record is again a WFI would add one entry a cycle.
   assign full_hold = !replay_masked && evt.nearly_full && wake_window;
 
-  // The trailing core takes two cycles for each event, so the lead is held for one cycle
-  // after a record that logs one. Without it a WFI loop that wakes at once would pull a
-  // trailing core that lags by L - 2 past its cut-off.
-  assign event_hold = lockstep && !replay_masked && ((port_evt != '0) || wake_hold_q != '0);
+  // EVENT HOLD
+  // The trailing core takes up to five cycles for an event, when S + 1 is load-class (its
+  // read in step 2, the answer three cycles later), and admits nothing after S + 1 before
+  // step 3. The lead is therefore held for five cycles after every record that logs an event,
+  // and a replaying lead after every record S + 1 it retires on the logged path, the first
+  // cycle from the record on the port and four from the count. The count does not hold a
+  // lead between the end of the log's replay and the end of STATUS.REPLAY.
+  logic [EVENT_HOLD_W-1:0] event_hold_next;
+  logic                    event_start;
+  logic                    replay_step;
+  logic                    hold_kept;
 
-  // LOAD-CLASS WAKE HOLD
-  // The trailing core sends the read of a load-class wake record only once its delivery opens
-  // and gets the answer three cycles later, so it takes five cycles for such an event. The
-  // lead is held for five cycles, the first by the port record and four by the count.
-  logic [WAKE_HOLD_W-1:0] wake_hold_next;
-  logic                   wake_load;
-
-  assign wake_load = lockstep &&
-      ((lead_rec.peek_valid[0] && youngest_wfi &&
-        load_class(lead_rec.peek_rec[0].kind, lead_rec.peek_rec[0].laf)) ||
-       (lead_rec.peek_valid[1] && lead_rec.peek_rec[0].kind == KIND_WFI &&
-        load_class(lead_rec.peek_rec[1].kind, lead_rec.peek_rec[1].laf)));
+  assign replay_step = evt.walk_replay && lead_advance && !lead_leaving;
+  assign event_start = lockstep && ((!replay_masked && port_evt != '0) || (!halting && replay_step));
+  assign hold_kept = lockstep && !halting && (evt.walk_replay || !(rcv.replay && !rcv.replay_end));
+  assign event_hold = event_start || (hold_kept && event_hold_q != '0);
 
   always_comb begin
-    wake_hold_next = wake_hold_q;
-    if (wake_hold_q != '0) wake_hold_next = wake_hold_q - 1'b1;
-    if (wake_load && !replay_masked) wake_hold_next = WAKE_HOLD_W'(WAKE_HOLD);
+    event_hold_next = event_hold_q;
+    if (event_hold_q != '0) event_hold_next = event_hold_q - 1'b1;
+    if (event_start) event_hold_next = EVENT_HOLD_W'(EVENT_HOLD);
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) wake_hold_q <= '0;
-    else wake_hold_q <= wake_hold_next;
+    if (!rst_n) event_hold_q <= '0;
+    else event_hold_q <= event_hold_next;
   end
 
   // Lead fence request, registered by the recovery sequencer

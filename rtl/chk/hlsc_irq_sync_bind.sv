@@ -51,5 +51,6 @@ bind hlsc_irq_sync hlsc_irq_sync_chk #(
     .nmi_taken        (nmi_taken),
     .nmi_dropped      (evt.nmi_dropped),
     .nmi_count_q      (nmi_count_q),
-    .full_hold        (full_hold)
+    .full_hold        (full_hold),
+    .event_hold       (event_hold)
 );

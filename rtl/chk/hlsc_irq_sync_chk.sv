@@ -56,7 +56,8 @@ module hlsc_irq_sync_chk
     input logic                  nmi_taken,
     input logic      [      1:0] nmi_dropped,
     input logic      [      1:0] nmi_count_q,
-    input logic                  full_hold
+    input logic                  full_hold,
+    input logic                  event_hold
 );
 
   localparam logic STEP_HOLD = 1'b0;
@@ -68,9 +69,6 @@ module hlsc_irq_sync_chk
     return r.kind == KIND_TRAP && r.trap_kind inside {TRAP_IRQ, TRAP_NMI};
   endfunction
 
-  function automatic logic load_class(input hlsc_rec_t r);
-    return r.kind == KIND_LOAD || (r.kind == KIND_TRAP && r.laf);
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                  lockstep;
@@ -301,7 +299,7 @@ module hlsc_irq_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_hold && !replay_q |-> (!replay || replay_end) && evt_seq == lead_peek);
 
-  // A lead record that logs an event holds the lead for the next cycle
+  // A lead record that logs an event holds the lead in the next cycle
   logic prev_wfi;
   logic port_event;
 
@@ -317,24 +315,21 @@ module hlsc_irq_sync_chk
       lockstep && !halting && !replay && !replay_q && port_event |->
       evt_hold && evt_seq == lead_peek);
 
-  // A load-class record after a WFI holds the lead for five cycles
-  logic port_wake_load;
-  logic wake_load;
+  // ... and for the four cycles after, when no reset edge falls in between
+  logic event_rec;
 
-  assign port_wake_load =
-      (lead_peek_valid[0] && prev_wfi && load_class(lead_peek_rec[0])) ||
-      (lead_peek_valid[1] && lead_peek_rec[0].kind == KIND_WFI && load_class(lead_peek_rec[1]));
-  assign wake_load = lockstep && !halting && !replay && !replay_q && port_wake_load;
+  assign event_rec = lockstep && !halting && !replay && !replay_q && port_event;
 
-  a_wake_load_hold :
+  a_event_hold_lasts :
   assert property (@(posedge clk) disable iff (!rst_n)
       lockstep && !halting && !replay && !replay_q &&
-      ($past(wake_load, 1) || $past(wake_load, 2) || $past(wake_load, 3) || $past(wake_load, 4))
+      $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3) && $past(rst_n, 4) &&
+      ($past(event_rec, 1) || $past(event_rec, 2) || $past(event_rec, 3) || $past(event_rec, 4))
       |-> evt_hold && evt_seq == lead_peek);
 
   a_evt_hold_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      evt_hold && replay_q && !flush
+      evt_hold && replay_q && !flush && !event_hold
   ) |-> $past(
       evt_seq
   ) == lead_hold);
