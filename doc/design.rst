@@ -427,12 +427,12 @@ lockstep the lines and NMI are masked towards the lead while the log holds six o
 entries, during a halt and during a replay. A lead that sleeps after a WFI and has seen a
 line or the NMI keeps them, and with the log nearly full the synchronizer raises
 ``evt_hold`` at ``peek_last_seq`` instead, so the recovery sequencer holds the lead at its
-last record until verification frees entries. The same request is raised for one cycle
-after every lead record that logs an event (``event_hold``, from the records on the lead
-commit port), so two lead cycles that log events are at least two cycles apart. One cycle
-can still log two events, a wake record in slot 0 followed by a trap in slot 1. When the
-wake record is load-class, a down counter (``wake_hold_q``) keeps the request for five
-cycles, because the trailing core cannot send that read before its delivery opens.
+last record until verification frees entries. The same request is raised for five cycles
+after every lead record that logs an event (``event_hold``), the first from the records on
+the lead commit port and four from a down counter (``event_hold_q``). During a replay the
+counter starts at every record S + 1 that the lead retires on the logged path. Two lead
+cycles that log events are therefore at least six cycles apart. One cycle can still log two
+events, a wake record in slot 0 followed by a trap in slot 1.
 
 Event log. Eight entries of ``hlsc_evt_t`` (23 bits) are kept with five pointers: head
 (leaves at verification), tptr (next for the trailing core), mptr (next to match in a
@@ -455,16 +455,18 @@ read accepted in the open step ends it in the same way, one cycle after the hand
 fence admits only S + 1 then, so the read is that of S + 1, and the core contract makes the
 core retire it before any interrupt. The load replicator shows the handshake on
 ``trail_rd``, and without it the reads after S + 1 would wait for the answer of S + 1,
-three cycles or more. The trailing core only gets events that the lead has passed. It needs
-two cycles for each event, five when S + 1 is load-class, and the lead's event cycles are at
-least as far apart, so the lag stays constant from one event to the next. The slack at S
-is L - 3 cycles, L - 7 when S + 1 is load-class, as the specification states.
-Two events logged in one lead cycle (a wake event at S and a trap at S + 1) take the
-trailing core three cycles. The WFI at S always retires in an earlier lead cycle than the
-pair, and the event hold takes the cycle after it, so a loop that logs such a pair in every
-iteration costs the lead three cycles per pair as well. A trailing core that retires S
-L - 2 cycles after the lead, the most the slack at S allows, retires the trap record L - 1
-cycles after the lead, in the last cycle of its cut-off.
+three cycles or more. The trailing core only gets events that the lead has passed.
+
+The trailing core needs up to five cycles from step 2 of an event to the record after S + 1
+(a load-class S + 1 is read in d, answered in d + 3 and retired in d + 4), and the records
+after S + 1 are admitted only from d + 1. The five-cycle event hold keeps the lead's next
+records at least that far behind, so only the records of the lead cycle of S + 1 bound the
+trailing core at S, and the lag a trailing core may have at S does not shrink from one event
+to the next. The specification gives that bound for each case, from L - 2 cycles after the
+lead cycle of S + 1 (S + 1 alone and not load-class) to L - 7 (a load-class record after
+S + 1 in that cycle, or a trap at S + 2 after a load-class S + 1). Two events logged in one
+lead cycle (a wake event at S and a trap at S + 1) take the trailing core three cycles when
+S + 1 is not load-class, and seven when it is.
 
 Trailing fence. The fence is the earlier of the hold point of the next undelivered event and
 a lead bound, registered once. The bound is the lead's ``peek_last_seq``, so the fence
@@ -531,8 +533,8 @@ and h, the first cycle in which both ``halted`` inputs are high:
 The lead fence closes at ``peek_last_seq`` of the closing cycle for a halt, a resync drain,
 ``shim_full`` or ``sb_full``, and keeps the number it closed at for the whole halt. During a replay it follows the event hold of the interrupt
 synchronizer. Outside a replay the same request holds a sleeping lead that keeps its lines
-while the event log is nearly full, and holds the lead for one cycle after each record that
-logs an event. The load replicator reports a side-effecting read that misses its retained
+while the event log is nearly full, and holds the lead for five cycles after each record
+that logs an event. The load replicator reports a side-effecting read that misses its retained
 entry one cycle after the read, and the event hold ends only when ``replay_end`` reaches the
 synchronizer a cycle later still. In the cycle of that report the sequencer therefore opens
 a fence that the event alone closed behind its register and ignores the event hold, so the

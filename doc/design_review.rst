@@ -747,3 +747,123 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - ``test_rollback_rready_bound`` (line 0 held high through the halt with mie clear),
        every top-level test with a lockstep halt
      - passes
+   * - DR-cutoff-1
+     - A trailing record after a wake event whose next record is a load missed its cut-off
+       at L = 8 to 12, even for a trailing core two records a cycle fast and never more than
+       one cycle behind. The fence admitted only S + 1 until S + 1 appeared on the trailing
+       port, and the load replicator answers a trailing read in the third cycle after its
+       handshake at the earliest, so at L = 8 a lead that retired S + 1 in cycle 135 and
+       S + 2 after its hold in 137 let the trailing core read S + 2 only in 142 and retire it
+       in 146, after its cut-off 144. The cut-off paragraph counted the latency of neither
+       read.
+     - high, false faults and the safe state at legal latencies
+     - Step 3 of a trailing delivery also starts in the cycle after a trailing read is
+       accepted in step 2. The fence admits only S + 1 then, and the core contract makes the
+       core retire that load before any interrupt. The load replicator shows the handshake
+       on ``hlsc_trail_rd_if``. The cut-off paragraph gives a load-class record L - 6 cycles
+       of slack for its read and states what a trailing core must do to meet every cut-off.
+     - ``test_wake_load_cutoff_l8``, ``test_wake_cutoff_random_l8_*`` to ``_l16_*`` (both
+       modes), ``unit_irq_sync_reads8``, ``unit_irq_sync_reads_fast`` (both simulators),
+       checker ``a_trail_advance_at_s_plus_1``, proof property ``p_read_delivers``
+     - passes
+   * - DR-cutoff-2
+     - Ending the step at the read was not enough for a lead that logs wake events in quick
+       succession. A trailing core needs five cycles for an event whose record S + 1 is
+       load-class (the read in d, its answer in d + 3, S + 1 retired in d + 4), and the lead
+       fence held the lead for one cycle after it. A WFI loop that wakes at once and loads a
+       status word after each WFI costs the lead two cycles per iteration, so the trailing
+       core fell three cycles further behind at every iteration, until the event log held
+       the lead back at six entries. At L = 8 it missed a cut-off within three iterations.
+     - high, false faults
+     - The lead fence holds the lead for five cycles after every record that logs an event
+       (see DR-cutoff-4). Each interrupt and wake-up now costs the lead up to five cycles
+       instead of one, which only a lead that takes events back to back notices.
+     - checker ``a_event_hold_lasts``, ``unit_irq_sync_reads_fast`` (both simulators),
+       ``test_wake_cutoff_random_l8_*`` to ``_l16_*``
+     - passes
+   * - DR-cutoff-3
+     - The cut-off paragraph said that a trailing core that retires S within L - 2 cycles and
+       takes the event at once retires S + 1 and the records after it by their cut-offs. The
+       fence admits the records after S + 1 only from d + 1, so a load after a non-load wake
+       record in the same lead cycle needs S by e + L - 7. At L = 8 a lead that retires the
+       WFI in 209 and the ADDI and a read-ahead load in 210 let a trailing core that retired
+       the WFI in 215 read the load in 217 and retire it in 221, after its cut-off 217. An IRQ
+       trap whose handler starts with a load failed the same way.
+     - medium, stated bound wrong
+     - The cut-off paragraph gives a plain per-record bound (a load-class record's read by
+       P + L - 5) and, for an event, the cycle by which S must be retired for each case of the
+       lead cycle of S + 1, from e + L - 2 to e + L - 7. The five-cycle hold keeps the
+       handler's load out of the lead cycle of the trap.
+     - ``unit_irq_sync_reads8``, ``unit_irq_sync_reads_fast`` (both simulators),
+       ``test_wake_cutoff_random_l8_*`` to ``_l16_*``
+     - passes
+   * - DR-cutoff-4
+     - The claim that the slack does not shrink from one event to the next failed across event
+       kinds. At L = 8 with WFI 0x40, ADDI 0x41 and WFI 0x42 followed by a load 0x43 two cycles
+       later, a trailing core at the limit of the first (non-load) event retired 0x42 in 207,
+       got step 2 of the second event in 208 and read 0x43 past its bound, so 0x43 missed its
+       cut-off 209. The one-cycle hold after the first event could not make up the four
+       extra cycles of a load-class S + 1.
+     - medium, stated rule wrong
+     - The lead fence holds the lead for five cycles after every record that logs an event,
+       the most the trailing core needs for one event. A trailing core at the bound of one
+       event, and otherwise as fast as the fence allows, is then within the bound of the
+       next. In the case above the load comes in 206 at the earliest, with cut-off 213.
+     - checker ``a_event_hold_lasts``, ``unit_irq_sync_lag8``, ``unit_irq_sync_lag8_late``,
+       ``unit_irq_sync_wfi_pairs_l8``, ``test_wake_trap_pairs_l8_*``
+     - passes
+   * - DR-cutoff-5
+     - The first pattern outside the bounds, more than m + L - 6 load-class records in m
+       cycles, did not cover a burst after an event. At L = 8 a lead that logged a wake in
+       300 (ADDI and a load), was held in 301 and retired four loads in 302 and 303 left the
+       fastest trailing core reading the last of them in 307, after its bound 306.
+     - medium, stated exception wrong
+     - With the five-cycle hold the lead retires nothing for five cycles after the event
+       record, so a window that starts at an event never holds more than the rule allows, and
+       the rule needs no exception.
+     - ``unit_irq_sync_reads_fast`` (both simulators), ``test_wake_cutoff_random_l8_*``
+     - passes
+   * - DR-cutoff-6
+     - A replaying lead was not held after an event, and a side-effecting read answered from
+       its retained entry lets it take a wake event with a load-class S + 1 every three
+       cycles, against the trailing core's five. At L = 8 a WFI loop with a device read after
+       each WFI left two such events for the replay after a rollback, the second missed its
+       cut-off, and every later rollback could repeat the fault until the timing source went
+       permanent and set the safe state. The text gave no answer latency for a retained read.
+     - high, false faults on a legal run, possible safe state
+     - A replaying lead is held for five cycles after every record S + 1 it retires on the
+       logged path, as outside a replay. The hold does not reach past the end of the logged
+       path, so an early end still opens the lead fence as before. The Replay section gives the
+       answer of a retained read, in the second cycle after its AR handshake at the earliest.
+     - ``unit_irq_replay_*``, ``unit_irq_sync_rollback``, ``unit_irq_sync_reads8`` (both
+       simulators), checker ``a_evt_hold_at_event``
+     - passes
+   * - DR-cutoff-7
+     - The replay ended early when "the lead traps at S + 1 of a wake event". Read literally, an
+       exception at S + 1 after a WFI (a load access fault or ECALL) would end the replay and
+       drop the event, and the trailing core would sleep at its WFI past its cut-off. The
+       design ends it only for an IRQ or NMI trap.
+     - low, documentation
+     - The Replay section says the lead takes an IRQ or NMI trap at S + 1 of a wake event.
+     - none, wording only
+     - fixed
+   * - DR-cutoff-8
+     - The design notes still said that a wake-and-trap pair takes the trailing core three
+       cycles and that a trailing core at L - 2 retires the trap on time. With a load-class
+       S + 1 the trailing core needs seven cycles, and S must retire by e + L - 7.
+     - low, documentation
+     - The design notes give both pair cases and refer to the bounds of the specification.
+     - none, documentation only
+     - fixed
+   * - DR-cutoff-9
+     - A trailing core retires a WFI no earlier than five cycles after the lead retired the
+       last load before it. A lead that reads past its WFI can log a wake event with a
+       load-class S + 1 one cycle after that load and WFI (a load, the WFI and a load in two
+       consecutive lead cycles), and no trailing core can then retire the WFI by its bound at
+       L = 8 to 10.
+     - low, documented limit
+     - No design change. The cut-off paragraph lists the pattern, and says that a lead that
+       reads past no WFI gets an ordinary answer at least five cycles after the WFI, which is
+       in time. The README lists it among the known issues.
+     - none, outside the stated bounds
+     - documented

@@ -587,56 +587,75 @@ cycle after the R beat. The read has L - 6 cycles of slack, 2 at L = 8. A read o
 form with ARLEN not 0 is answered with ARLEN + 1 beats and delays every later answer by
 ARLEN cycles.
 
-At an interrupt event the trailing fence admits nothing after S until step 2 of the delivery,
-which starts in cycle d, and nothing after S + 1 until step 3 (see Three-step delivery). When
-S + 1 is not load-class, the trailing core has L - 3 cycles of slack at S, because it retires
-S + 1 in a cycle of its own, after S and before any later record. A trailing core that
-retires S no more than L - 2 cycles after the lead did, and takes the event in the cycle it
-is driven, retires S + 1 and the records after it by their cut-offs. When S + 1 is
-load-class (a wake event whose next record is a load), its read cannot be presented before
-cycle d. The trailing core must then retire S no more than L - 6 cycles after the lead did
-and present the read of S + 1 in cycle d, which leaves L - 7 cycles of slack at S, 1 at
-L = 8. Step 3 starts in the cycle after that read is accepted, so the reads of S + 2 onwards
-are not held up by the answer of S + 1. The trailing core takes two cycles for an event whose
-record S + 1 is not load-class, and five for one whose record S + 1 is (the read in d, its
-answer in d + 3, S + 1 retired in d + 4). The lead fence holds the lead for one cycle after a
-record that logs an event and for five after a load-class record that logs a wake event (see
-Fences), so outside a replay this slack does not shrink from one event to the next.
+At an interrupt event the trailing fence admits S + 1 from cycle d of step 2, where
+d = max(u + 1, e + 2), or max(u + 1, e + 3) in a replay (see Three-step delivery). It admits
+the records after S + 1 from d + 1 at the earliest, because step 3 starts in the cycle after
+S + 1 is retired or its read is accepted. The lead fence holds the lead for five cycles after
+every record that logs an event (see Fences), so the lead retires nothing in cycles e + 1 to
+e + 5, and the records it retires later are admitted in time for their own bounds. A
+trailing core that takes the event in the cycle it is driven (it retires S + 1 in d, or
+presents its read in d) therefore meets the bounds of S + 1 and of every later record when it
+retires S no later than the cycle below. The cycle depends on the records that the lead
+retired in cycle e from S + 1 on.
 
-For example, at L = 8 a lead whose record 0x10 is a WFI retires the load 0x11 in cycle 135,
-is held in cycles 136 to 140, and retires the loads 0x12 and 0x13 in 141. A trailing core
-that retired 0x10 by 136 gets step 2 in 137 and presents the read of 0x11 in that cycle. Step
-3 starts in 138. The answer comes in 140 and 0x11 retires in 141, before its cut-off 142. The
-reads of 0x12 and 0x13 are accepted in 142 and 143 and answered in 145 and 146, and both loads
-retire by 147, before their cut-off 148.
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
 
-A lead cycle that logs two events, a wake event at S and an IRQ or NMI event at S + 1, keeps
-this slack. Records S + 1 and S + 2 fill both slots of that cycle, so the WFI at S was
-retired in an earlier lead cycle. A trailing core that retires S no more than L - 2 cycles
-after the lead therefore retires S no more than L - 3 cycles after the lead cycle of the
-pair, S + 1 no more than L - 2 cycles and S + 2 no more than L - 1 cycles after it. S + 2
-meets its cut-off, in the last allowed cycle when the trailing core lags by the full L - 2
-at S. For example, at L = 8 a lead that retires the WFI in cycle 100 and the pair in 101
-lets the trailing core retire the WFI in 106, S + 1 in 107 and the trap in 108, the
-cut-off of the pair. When S + 1 is load-class, a trailing core that retires S no more than
-L - 6 cycles after the lead retires it no more than L - 7 cycles after the lead cycle e of
-the pair. It presents the read of S + 1 by e + L - 6 and retires S + 1 by e + L - 2, and step
-2 of the second event lets it retire the trap S + 2 by e + L - 1, its cut-off. The pair then
-takes the trailing core seven cycles, and the lead its own cycle, the cycle of the WFI and
-five cycles of hold.
+   * - records of lead cycle e from S + 1 on
+     - S retired by
+   * - S + 1 alone, not load-class
+     - e + L - 2
+   * - S + 1 not load-class, then a record that is not load-class (for example a WFI, or the
+       trap of a second event)
+     - e + L - 3
+   * - S + 1 load-class, alone or followed by a record that is neither load-class nor the
+       trap of a second event
+     - e + L - 6
+   * - a load-class record after S + 1, or the trap of a second event after a load-class
+       S + 1
+     - e + L - 7
 
-Two load patterns lie outside these bounds, even for a trailing core that meets them:
+The last row is reached, for example, when a load follows a non-load wake record in the same
+lead cycle. Its read is admitted in d + 1 and is due by e + L - 5. A replaying lead retires
+S + 1 alone in its cycle, so in a replay only the first and third rows apply. The bounds
+need L of 8 or more, because d is e + 2 at the earliest, and e + 3 in a replay.
+
+The five-cycle hold covers the trailing core's longest event, five cycles from d to the
+next record when S + 1 is load-class (the read in d, its answer in d + 3, S + 1 retired in
+d + 4). A trailing core that retires S at its bound at one event, and the records after it
+as soon as the fence allows, is therefore within the bound of the next event, so the slack
+does not shrink from one event to the next. For example, at L = 8 a lead whose record 0x10 is
+a WFI retires the load 0x11 in cycle 135, is held in cycles 136 to 140, and retires the loads
+0x12 and 0x13 in 141. A trailing core that retired 0x10 by 136 gets step 2 in 137 and
+presents the read of 0x11 in that cycle. Step 3 starts in 138. The answer comes in 140 and
+0x11 retires in 141, before its cut-off 142. The reads of 0x12 and 0x13 are accepted in 142
+and 143 and answered in 145 and 146, and both loads retire by 147, before their cut-off 148.
+A pair with S + 1 not load-class shows the second row. At L = 8 a lead that retires the WFI
+in cycle 100 and the pair in 101 lets the trailing core retire the WFI in 106, S + 1 in 107
+and the trap in 108, the cut-off of the pair. A pair with a load-class S + 1 shows the last
+row. At L = 8 a lead that retires the WFI in cycle 100, and the load S + 1 and the trap S + 2
+in 101, lets a trailing core that retires the WFI in 102 read S + 1 in 103, get the answer in
+106, retire S + 1 in 107 and take the trap in 108, the cut-off of the pair.
+
+Two load patterns lie outside these bounds, even for a trailing core that presents every
+read in the first cycle its record is admitted and retires every load in the cycle after its
+R beat:
 
 - The trailing AR takes one read a cycle, while the lead can retire two load-class records a
-  cycle from reads it accepted earlier. Even a trailing core that presents every read in the
-  cycle its record is admitted misses a cut-off when the lead retires more than m + L - 6
-  load-class records in m consecutive cycles, for example six in three cycles at L = 8. The
-  lead keeps at most 8 reads accepted and not retired and gets one read accepted a cycle, so
-  it retires at most m + 7 such records in m cycles, and this happens only at L = 8 to 12.
-- In a replay the lead is not held after an event, and its delivery steps pace it instead.
-  A replaying lead whose read of S + 1 at a wake event is answered from a retained entry
-  takes three cycles per event, and d is max(u + 1, e + 3) for the trailing core. A run of k
-  such wake events can pull the trailing core past a cut-off below L = 2k + 6.
+  cycle from reads it accepted earlier. A lead that retires more than m + L - 6 load-class
+  records in m consecutive cycles pulls the trailing core past a cut-off, for example six in
+  three cycles at L = 8. The lead keeps at most 8 reads accepted and not retired and gets one
+  read accepted a cycle, so it retires at most m + 7 such records in m cycles, and this
+  happens only at L = 8 to 12.
+- A trailing core retires a WFI no earlier than five cycles after the lead retired the last
+  load-class record before it. A wake event whose load-class record comes in the last two
+  rows of the table therefore needs e at least 11 - L cycles after that earlier load (12 - L
+  for the last row). A lead that sends the read of a record after a WFI no earlier than the
+  cycle in which it retires the WFI gets an ordinary answer no earlier than five cycles later,
+  which is in time. A lead that reads past a WFI, or whose read has an illegal form and is
+  answered in the second cycle, can log such a wake event too soon at L = 8 to 10, for example
+  with a load, the WFI and a load in two consecutive lead cycles.
 
 Outcomes, checked in this order for each record:
 
@@ -718,8 +737,8 @@ cycle c + 1.
    * - lead, asleep with its lines kept and the event log nearly full
      - 1
      - ``lead_last``
-   * - lead, the cycle after a record that logs an event, or the five cycles after a
-       load-class record that logs a wake event
+   * - lead, the five cycles after a record that logs an event, or in a replay after a
+       record S + 1 of a logged event
      - 1
      - ``lead_last``
    * - lead, halt (rollback, resync or safe state) and resync drain
@@ -756,15 +775,14 @@ The lead fence is low from the first cycle after reset. It closes for four limit
   fewer than 6 entries. Without it a program whose record after each WFI is again a WFI
   would add one entry a cycle. During a replay nothing is appended and the lines are
   masked, so this limit never holds a replaying lead.
-- in lockstep and outside a replay, for one cycle after a cycle in which the lead commit
-  port carried a record that logs an event (an IRQ or NMI trap record, or the record after
-  a WFI). The trailing core takes two cycles for each event, so without it a lead that logs
-  an event every cycle, such as a WFI loop that wakes at once, would pull a trailing core
-  that lags by L - 2 cycles past its cut-off. When the record after the WFI is load-class,
-  the limit lasts five cycles instead, because the trailing core cannot present the read of
-  that record before step 2 of the delivery and takes five cycles for the event (see
-  Cut-off). Each interrupt and wake-up costs the lead at most one cycle, and a wake-up
-  whose next record is load-class at most five.
+- in lockstep, for five cycles after a cycle in which the lead commit port carried a record
+  that logs an event (an IRQ or NMI trap record, or the record after a WFI). During a replay
+  the limit follows instead every record S + 1 that the lead retires on the logged path (see
+  Replay), and it does not hold the lead between the end of that path and the fall of
+  STATUS.REPLAY. The trailing core admits nothing after S + 1 before step 3 and takes up to
+  five cycles for an event, so without the limit a lead that logs events in quick
+  succession, such as a WFI loop that wakes at once, would pull the trailing core past its
+  cut-offs (see Cut-off). Each interrupt and wake-up costs the lead at most five cycles.
 
 An event is undelivered from the cycle after its lead record S + 1 appears on the lead port
 until step 3 of its delivery starts, so the trailing fence of that first cycle already holds
@@ -886,7 +904,7 @@ An entry leaves the log when lead record S + 1 is verified. The log never holds 
 7 entries, also after a rollback, and never overflows. The lines are masked from 6 entries
 on, but a lead at 5 entries can still log two events in one cycle, the wake event of the
 record after its WFI and the event of an IRQ or NMI trap record in slot 1. The lead fence
-then holds the lead for a cycle and the mask has taken effect, so no event follows.
+then holds the lead for five cycles and the mask has taken effect, so no event follows.
 LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or
 not its NMI bit is set.
 
@@ -962,11 +980,11 @@ S = 100:
      - 0
      - e = 12
    * - 13
-     - 102, 103
+     -
      -
      - 100
      - 0
-     - fence holds at S
+     - fence holds at S, lead held in 13 to 17
    * - 14
      -
      - 98
@@ -988,9 +1006,21 @@ S = 100:
    * - 17
      -
      -
-     - 103
+     - 101
      - 0
      - step 3
+   * - 18
+     - 102, 103
+     -
+     - 101
+     - 0
+     -
+   * - 19
+     -
+     -
+     - 103
+     - 0
+     - fence follows the lead
 
 Lead record 101 has D = 12 + 1 + 16 = 29, so trailing record 101 was due by cycle 27. The
 tightest case has the lead retire S and S + 1 in one cycle e and the trailing core retire S
@@ -1351,7 +1381,8 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
   so its trap record takes no pending NMI.
 - Each lead side-effecting read is matched, in order, against the next retained entry. If
   ARADDR, ARSIZE and ARLEN are equal, the read is answered from the entry once it is
-  filled and is never reissued. Its new load-queue entry gets the same data and response.
+  filled, in the second cycle after its AR handshake at the earliest, and is never
+  reissued. Its new load-queue entry gets the same data and response.
   Otherwise the replay ends early and the read proceeds as new. The read is matched in the
   first cycle it is presented, whether or not it is accepted then, and after a miss the
   lead fence is open from the next cycle unless a limit closes it.
@@ -1360,8 +1391,8 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
 The replay ends early, counting one replay fault, when:
 
 - A side-effecting read does not match its retained entry.
-- The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead traps at
-  S + 1 of a wake event.
+- The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead takes an IRQ
+  or NMI trap at S + 1 of a wake event.
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
 - The lead retires nothing for 64 consecutive cycles in which a logged event alone closes

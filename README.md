@@ -230,15 +230,14 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 - A core model that reads ahead must not pass a load that can fault, so the tests that read
   ahead leave out the error window. The trailing read of a load-class record has L - 6
   cycles of slack, 2 at L = 8, because the answer comes in the third cycle after the AR
-  handshake, and a wake event whose next record is load-class leaves L - 7 at the WFI. A
-  trailing core that sends one read a cycle therefore misses a cut-off at L = 8 to 12 when
-  the lead retires more than m + L - 6 load-class records in m consecutive cycles, for
-  example six in three cycles at L = 8. `test_open_reads_l8`, whose trailing core also drops
-  RREADY, has the lead retire one record a cycle. In a replay the lead is not held after a
-  wake event, so a run of k wake events whose next records are answered from retained
-  entries can pull the trailing core past a cut-off below L = 2k + 6. The slack of L - 2
-  cycles holds for records that are not load-class, and the slack at an interrupt event is
-  L - 3 when its record S + 1 is not load-class.
+  handshake, and at an event the slack at S depends on the records of the lead cycle of
+  S + 1, down to L - 7. A trailing core that sends one read a cycle therefore misses a
+  cut-off at L = 8 to 12 when the lead retires more than m + L - 6 load-class records in m
+  consecutive cycles, for example six in three cycles at L = 8. `test_open_reads_l8`, whose
+  trailing core also drops RREADY, has the lead retire one record a cycle. At L = 8 to 10 a
+  lead that reads past a WFI can log a wake event with a load-class next record too soon
+  after an earlier load for any trailing core. The lead is held for five cycles after every
+  record that logs an event, which a lead taking events back to back pays for.
 - No top-level test has a replayed device read that misses its retained entry while it
   waits on ARREADY with an event pending, because the lead must retire the read before it
   logs the event. The synchronizer's unit bench covers it.
