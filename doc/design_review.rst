@@ -794,8 +794,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        P + L - 5) and, for an event, the cycle by which S must be retired for each case of the
        lead cycle of S + 1, from e + L - 2 to e + L - 7. The five-cycle hold keeps the
        handler's load out of the lead cycle of the trap.
-     - ``unit_irq_sync_reads8``, ``unit_irq_sync_reads_fast`` (both simulators),
-       ``test_wake_cutoff_random_l8_*`` to ``_l16_*``
+     - ``test_wake_review_r1`` (trailing core paced L - 2 behind),
+       ``test_wake_cutoff_random_l8_paced_rollback`` and the other paced runs,
+       ``unit_irq_sync_reads8``, ``unit_irq_sync_reads_fast`` (both simulators)
      - passes
    * - DR-cutoff-4
      - The claim that the slack does not shrink from one event to the next failed across event
@@ -809,7 +810,8 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        the most the trailing core needs for one event. A trailing core at the bound of one
        event, and otherwise as fast as the fence allows, is then within the bound of the
        next. In the case above the load comes in 206 at the earliest, with cut-off 213.
-     - checker ``a_event_hold_lasts``, ``unit_irq_sync_lag8``, ``unit_irq_sync_lag8_late``,
+     - ``test_wake_review_r2`` (trailing core paced L - 3 behind), checker
+       ``a_event_hold_lasts``, ``unit_irq_sync_lag8``, ``unit_irq_sync_lag8_late``,
        ``unit_irq_sync_wfi_pairs_l8``, ``test_wake_trap_pairs_l8_*``
      - passes
    * - DR-cutoff-5
@@ -821,7 +823,8 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - With the five-cycle hold the lead retires nothing for five cycles after the event
        record, so a window that starts at an event never holds more than the rule allows, and
        the rule needs no exception.
-     - ``unit_irq_sync_reads_fast`` (both simulators), ``test_wake_cutoff_random_l8_*``
+     - ``test_wake_review_r3`` (fastest trailing core), ``unit_irq_sync_reads_fast`` (both
+       simulators), ``test_wake_cutoff_random_l8_*``
      - passes
    * - DR-cutoff-6
      - A replaying lead was not held after an event, and a side-effecting read answered from
@@ -836,8 +839,10 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        path, so an early end still opens the lead fence as before. The Replay section gives the
        answer of a retained read, in the second cycle after its AR handshake at the earliest.
      - ``unit_irq_replay_*``, ``unit_irq_sync_rollback``, ``unit_irq_sync_reads8`` (both
-       simulators), checker ``a_evt_hold_at_event``
-     - passes
+       simulators), checker ``a_evt_hold_at_event``. ``test_wake_review_r4`` does not reach
+       the case: its fault leaves no event in the log, and the replay that follows does not
+       end, on this design and on the one before the hold change alike.
+     - unit tests pass, top-level test fails
    * - DR-cutoff-7
      - The replay ended early when "the lead traps at S + 1 of a wake event". Read literally, an
        exception at S + 1 after a WFI (a load access fault or ECALL) would end the replay and
