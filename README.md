@@ -193,10 +193,20 @@ whole block is laid out clean at both corners. Its known issues are listed apart
 ## Known issues
 
 Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
-reasoning, with its reason. No test in `dv/tests.list` is known to fail.
+reasoning, with its reason. The tests in `dv/tests.list` that are known to fail are listed
+first.
 
 ### Lockstep subsystem
 
+- `test_wfi_nmi_both_l8`, `test_wfi_nmi_both_l256` and `test_wfi_mret_nmi_masked` fail. Their
+  stimulus was timed for a lead held one cycle after an event record, and with the hold of
+  five cycles the case they check (a trailing NMI beside a sleeping lead, an event log nearly
+  full at the MRET) no longer occurs. They raise no fault and the run is otherwise correct.
+- The reference model in `dv/model` still follows the earlier delivery rules. It expects the
+  lead to be held for one cycle after an event record, and step 3 of a trailing delivery
+  only after record S + 1, so every top-level test that logs an event fails on its checks
+  (a lead fence closed without reason, a trailing fence one number ahead) although the
+  design raises no fault. These tests are not marked in `dv/tests.list`.
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
   load-queue entry that no lead read fills. `unit_recovery_drain_fault` and the recovery
