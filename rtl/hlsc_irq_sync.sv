@@ -15,6 +15,7 @@ module hlsc_irq_sync
     input  logic                              nmi_in,
            hlsc_rec_if.snk                    lead_rec,
            hlsc_rec_if.snk                    trail_rec,
+           hlsc_trail_rd_if.irq               trail_rd,
            hlsc_verify_if.snk                 verify,
            hlsc_fence_if.irq                  fence,
            hlsc_ctl_if.irq                    ctl,
@@ -32,6 +33,8 @@ module hlsc_irq_sync
   localparam int unsigned PTR_W = EVT_PTR_W + 1;  // wrap bit on top
   localparam int unsigned NMI_CNT_W = 2;
   localparam int unsigned NMI_CNT_MAX = (1 << NMI_CNT_W) - 1;
+  localparam int unsigned EVENT_HOLD = 4;  // lead cycles held after the first, after an event record
+  localparam int unsigned EVENT_HOLD_W = 3;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [NMI_CNT_W-1:0] nmi_cnt_t;
@@ -111,6 +114,7 @@ module hlsc_irq_sync
   logic trail_nmi_q;
   logic trail_fence_en_q;
   logic [SEQ_W-1:0] trail_fence_seq_q;
+  logic [EVENT_HOLD_W-1:0] event_hold_q;  // lead cycles still held after an event record
 
   // EVENT LOG
   hlsc_evt_if #(.DEPTH(EVT_DEPTH)) evt ();
@@ -260,8 +264,10 @@ module hlsc_irq_sync
   assign trail_after_nmi = after_in_log ? evt.entry_nmi[slot_of(tptr_q+1'b1)] : evt.fresh_nmi;
   assign trail_ready = cur_in_log ? tptr_q != evt.mptr : fresh_ready;
   assign trail_ready_after = after_in_log ? (tptr_q + 1'b1) != evt.mptr : fresh_ready;
-  // The trailing fence admits exactly S + 1 in the open step, so any record is that one
-  assign trail_advance = tstep_q == STEP_OPEN && trail_rec.peek_valid[0];
+  // The trailing fence admits exactly S + 1 in the open step, so any record or read is that
+  // one. The core retires a load whose read was accepted before any interrupt, so the step
+  // can end at the read and the reads after S + 1 need not wait for its answer.
+  assign trail_advance = tstep_q == STEP_OPEN && (trail_rec.peek_valid[0] || trail_rd.accept);
 
   always_comb begin
     tptr_next  = tptr_q;
@@ -413,10 +419,33 @@ module hlsc_irq_sync
   // instead, because a lead whose next record is again a WFI would add one entry a cycle.
   assign full_hold = !replay_masked && evt.nearly_full && wake_window;
 
-  // The trailing core takes two cycles for each event, so the lead is held for one cycle
-  // after a record that logs one. Without it a WFI loop that wakes at once would pull a
-  // trailing core that lags by L - 2 past its cut-off.
-  assign event_hold = lockstep && !replay_masked && (port_evt != '0);
+  // EVENT HOLD
+  // The trailing core takes up to five cycles for an event, when S + 1 is load-class (its
+  // read in step 2, the answer three cycles later), and admits nothing after S + 1 before
+  // step 3. The lead is therefore held for five cycles after every record that logs an event,
+  // and a replaying lead after every record S + 1 it retires on the logged path, the first
+  // cycle from the record on the port and four from the count. The count does not hold a
+  // lead between the end of the log's replay and the end of STATUS.REPLAY.
+  logic [EVENT_HOLD_W-1:0] event_hold_next;
+  logic                    event_start;
+  logic                    replay_step;
+  logic                    hold_kept;
+
+  assign replay_step = evt.walk_replay && lead_advance && !lead_leaving;
+  assign event_start = lockstep && ((!replay_masked && port_evt != '0) || (!halting && replay_step));
+  assign hold_kept = lockstep && !halting && (evt.walk_replay || !(rcv.replay && !rcv.replay_end));
+  assign event_hold = event_start || (hold_kept && event_hold_q != '0);
+
+  always_comb begin
+    event_hold_next = event_hold_q;
+    if (event_hold_q != '0) event_hold_next = event_hold_q - 1'b1;
+    if (event_start) event_hold_next = EVENT_HOLD_W'(EVENT_HOLD);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) event_hold_q <= '0;
+    else event_hold_q <= event_hold_next;
+  end
 
   // Lead fence request, registered by the recovery sequencer
   assign fence.evt_hold = replay_hold || full_hold || event_hold;

@@ -30,6 +30,7 @@ module hlsc_irq_sync_chk
     input logic      [SEQ_W-1:0] trail_peek,
     input logic                  trail_first_valid,
     input logic      [SEQ_W-1:0] trail_first_seq,
+    input logic                  trail_read,
     input logic                  evt_hold,
     input logic      [SEQ_W-1:0] evt_seq,
     input logic                  evt_valid,
@@ -55,7 +56,8 @@ module hlsc_irq_sync_chk
     input logic                  nmi_taken,
     input logic      [      1:0] nmi_dropped,
     input logic      [      1:0] nmi_count_q,
-    input logic                  full_hold
+    input logic                  full_hold,
+    input logic                  event_hold
 );
 
   localparam logic STEP_HOLD = 1'b0;
@@ -66,6 +68,7 @@ module hlsc_irq_sync_chk
   function automatic logic takes_event(input hlsc_rec_t r);
     return r.kind == KIND_TRAP && r.trap_kind inside {TRAP_IRQ, TRAP_NMI};
   endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                  lockstep;
@@ -172,7 +175,9 @@ module hlsc_irq_sync_chk
       trail_peek
   ) == $past(
       trail_evt.seq
-  ) + 1'b1);
+  ) + 1'b1 || $past(
+      trail_read && trail_peek == trail_evt.seq
+  ));
 
   // A core in the open step retires S + 1 first
   a_trail_open_admits_one :
@@ -295,7 +300,7 @@ module hlsc_irq_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_hold && (!replay_q || dropping) |-> (!replay || replay_end) && evt_seq == lead_peek);
 
-  // A lead record that logs an event holds the lead for the next cycle
+  // A lead record that logs an event holds the lead in the next cycle
   logic prev_wfi;
   logic port_event;
 
@@ -311,10 +316,22 @@ module hlsc_irq_sync_chk
       lockstep && !halting && !replay && !replay_q && port_event |->
       evt_hold && evt_seq == lead_peek);
 
+  // ... and for the four cycles after, when no reset edge falls in between
+  logic event_rec;
+
+  assign event_rec = lockstep && !halting && !replay && !replay_q && port_event;
+
+  a_event_hold_lasts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lockstep && !halting && !replay && !replay_q &&
+      $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3) && $past(rst_n, 4) &&
+      ($past(event_rec, 1) || $past(event_rec, 2) || $past(event_rec, 3) || $past(event_rec, 4))
+      |-> evt_hold && evt_seq == lead_peek);
+
   // While the replay goes on, the hold is at the lead's next event
   a_evt_hold_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n && evt_hold && replay_q && !dropping && !flush
+      rst_n && evt_hold && replay_q && !dropping && !flush && !event_hold
   ) |-> $past(
       evt_seq
   ) == lead_hold);

@@ -193,10 +193,20 @@ whole block is laid out clean at both corners. Its known issues are listed apart
 ## Known issues
 
 Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
-reasoning, with its reason. No test in `dv/tests.list` is known to fail.
+reasoning, with its reason. The tests in `dv/tests.list` that are known to fail are listed
+first.
 
 ### Lockstep subsystem
 
+- `test_wfi_nmi_both_l8`, `test_wfi_nmi_both_l256` and `test_wfi_mret_nmi_masked` fail. Their
+  stimulus was timed for a lead held one cycle after an event record, and with the hold of
+  five cycles the case they check (a trailing NMI beside a sleeping lead, an event log nearly
+  full at the MRET) no longer occurs. They raise no fault and the run is otherwise correct.
+- The reference model in `dv/model` still follows the earlier delivery rules. It expects the
+  lead to be held for one cycle after an event record, and step 3 of a trailing delivery
+  only after record S + 1, so every top-level test that logs an event fails on its checks
+  (a lead fence closed without reason, a trailing fence one number ahead) although the
+  design raises no fault. These tests are not marked in `dv/tests.list`.
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
   load-queue entry that no lead read fills. `unit_recovery_drain_fault` and the recovery
@@ -228,12 +238,16 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   the load. `test_rollback_reads_full_buffer` holds 8 lead reads open at each fault with 163
   to 166 of 176 entries in use, at the fence's limit.
 - A core model that reads ahead must not pass a load that can fault, so the tests that read
-  ahead leave out the error window. At L = 8 a trailing core that sends one read a cycle
-  misses its cut-off when the lead retires two loads in one cycle, so `test_open_reads_l8`
-  has the lead retire one record a cycle. More generally, at L = 8 a trailing core that lags
-  by more than about 2 cycles before a load misses its cut-off, because its read waits for
-  the lead's entry. The slack of L - 2 cycles holds for records that are not loads, and the
-  slack at an interrupt event is L - 3.
+  ahead leave out the error window. The trailing read of a load-class record has L - 6
+  cycles of slack, 2 at L = 8, because the answer comes in the third cycle after the AR
+  handshake, and at an event the slack at S depends on the records of the lead cycle of
+  S + 1, down to L - 7. A trailing core that sends one read a cycle therefore misses a
+  cut-off at L = 8 to 12 when the lead retires more than m + L - 6 load-class records in m
+  consecutive cycles, for example six in three cycles at L = 8. `test_open_reads_l8`, whose
+  trailing core also drops RREADY, has the lead retire one record a cycle. At L = 8 to 10 a
+  lead that reads past a WFI can log a wake event with a load-class next record too soon
+  after an earlier load for any trailing core. The lead is held for five cycles after every
+  record that logs an event, which a lead taking events back to back pays for.
 - No top-level test has a replayed device read that misses its retained entry while it
   waits on ARREADY with an event pending, because the lead must retire the read before it
   logs the event. The synchronizer's unit bench covers it.
