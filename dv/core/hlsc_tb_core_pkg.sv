@@ -144,6 +144,7 @@ package hlsc_tb_core_pkg;
     logic [XLEN-1:0] reset_pc = '0;
     bit              ignore_halt = 1'b0;            // stops at a halt request but never raises halted
     int unsigned     wake_delay = 0;                // cycles asleep after the wake condition shows
+    bit              wake_latch = 1'b0;             // wake on the first cycle of the condition
     int unsigned     mret_bubble = 0;               // cycles with no retirement after an MRET
     int unsigned     reads_max = 1;                 // open reads, above 1 read ahead over a run of loads
 
@@ -732,7 +733,8 @@ package hlsc_tb_core_pkg;
       fence_open = !pins.fence_en || seq_at_or_before(iss.st.next_seq, pins.fence_seq);
 
       if (sleeping) begin
-        if (!iss.wake_pending()) begin
+        // A latched wake reaches the next boundary even if the condition drops meanwhile
+        if (!iss.wake_pending() && !(knobs.wake_latch && wake_wait != 0)) begin
           wake_wait = 0;
           return RET_WAIT;
         end

@@ -420,6 +420,9 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
+  int lead_kept;             /* woken lead keeps its lines and NMI until its next boundary */
+  uint32_t lead_kept_irq;
+  int lead_kept_nmi;
   int64_t events_logged;
   int64_t event_pairs;       /* lead cycles that logged two events */
   int64_t events_delivered;
@@ -2453,10 +2456,16 @@ static void check_lead_outputs(void) {
     return;
   }
 
+  if ((m.lead_kept_irq & ~irq) != 0 || (m.lead_kept_nmi && !m.core_nmi[0]))
+    error(REF_CAT_IRQ, "lead lines %02x NMI %d dropped to %02x NMI %d after its WFI %04x and "
+                       "before the record after it", m.lead_kept_irq, m.lead_kept_nmi, irq,
+          m.core_nmi[0], m.lead_wfi_seq);
+
   /* Lines 3:0 follow irq_in through the synchronizer */
   for (int line = 0; line < 4; line++) {
     int value = (irq >> line) & 1;
     int seen = 0;
+    if ((m.lead_kept_irq >> line) & 1) continue;
     for (int k = 1; k <= 4; k++)
       if (((m.irq_in_hist[(m.cycle - k + HIST) % HIST] >> line) & 1) == (uint32_t)value) seen = 1;
     if (!seen && !(value == 0 && mask_possible()))
@@ -2469,7 +2478,7 @@ static void check_lead_outputs(void) {
     for (int k = 0; k <= 3; k++)
       if (((m.werr_hist[(m.cycle - k + HIST) % HIST] >> 2) & 1) == (uint32_t)value) seen = 1;
     if (((m.irq_status >> 2) & 1) == (uint32_t)value) seen = 1;
-    if (!seen && !(value == 0 && mask_possible()))
+    if (!seen && !(value == 0 && mask_possible()) && !((m.lead_kept_irq >> 4) & 1))
       error(REF_CAT_IRQ, "lead line 4 is %d, IRQ_STATUS.WERR disagrees", value);
   }
 
@@ -3260,6 +3269,10 @@ void hlsc_ref_end(int64_t cycle) {
       m.core_nmi[1] != m.prev_trail_nmi || m.core_irq[0] != m.lead_irq_hist[(cycle - 1 + HIST) % HIST])
     trace("nmi_in %d lead nmi %d irq %02x trail nmi %d irq %02x", m.nmi_in, m.core_nmi[0],
           m.core_irq[0], m.core_nmi[1], m.core_irq[1]);
+  /* Lines seen since the WFI, up to the cycle before, must not drop */
+  m.lead_kept = m.lead_wfi_valid && (m.lead_irq_or != 0 || m.lead_nmi_or);
+  m.lead_kept_irq = m.lead_kept ? m.lead_irq_hist[(cycle - 1 + HIST) % HIST] : 0;
+  m.lead_kept_nmi = m.lead_kept && m.prev_lead_nmi;
   m.prev_lead_nmi = m.core_nmi[0];
   m.prev_trail_nmi = m.core_nmi[1];
   if (m.nmi_in && !m.nmi_in_hist[(cycle - 1 + HIST) % HIST]) {

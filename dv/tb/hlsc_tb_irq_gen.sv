@@ -86,6 +86,17 @@ module hlsc_tb_irq_gen
       irq_in = '0;
       nmi_in = 1'b0;
     end
+
+    // Exact pulse of a test
+    if (rst_n && knobs.pulse_cycles != 0) begin
+      if (tb_cycle >= knobs.pulse_at && tb_cycle < knobs.pulse_at + knobs.pulse_cycles) begin
+        irq_in |= knobs.pulse_lines;
+        if (knobs.pulse_nmi) nmi_in = 1'b1;
+      end else if (tb_cycle == knobs.pulse_at + knobs.pulse_cycles) begin
+        irq_in &= ~knobs.pulse_lines;
+        if (knobs.pulse_nmi) nmi_in = 1'b0;
+      end
+    end
   end
 
 endmodule

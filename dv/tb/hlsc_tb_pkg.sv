@@ -157,6 +157,10 @@ package hlsc_tb_pkg;
     int unsigned nmi_low_min = 2;
     bit          nmi_at_wfi = 1'b0;     // pulse the NMI once the lead sleeps
     int unsigned nmi_pulses = 0;        // pulses asked by a test, sent as the levels allow
+    longint unsigned pulse_at = 0;      // first cycle of an exact pulse
+    int unsigned pulse_cycles = 0;      // its width in rising edges, 0 for none
+    logic [3:0]  pulse_lines = '0;
+    bit          pulse_nmi = 1'b0;
   endclass
 
   hlsc_tb_irq_knobs irq_knobs;

@@ -1,0 +1,368 @@
+  // WAKE EVENTS FOLLOWED BY LOADS
+  // Line 0 is enabled in mie and held high with mstatus.MIE clear, so every
+  // WFI wakes at once and logs a wake event whose next record is a load.
+  localparam logic [31:0] LOAD_WINDOW = RAM_WINDOW + 32'h100;  // s5, read by loads only
+
+  function automatic void emit_loads(hlsc_tb_asm image, int unsigned count, int unsigned first);
+    localparam reg_e LOAD_REGS[4] = '{A1, A2, A3, A4};
+    for (int unsigned index = 0; index < count; index++)
+      image.lw(LOAD_REGS[index % 4], S5, int'(4 * ((first + index) % 32)));
+  endfunction
+
+  // The handler starts with loads and clears mstatus.MPIE, so that every trap
+  // returns with the interrupts disabled again.
+  function automatic void emit_wake_prologue(hlsc_tb_asm image, logic [31:0] mie_mask);
+    image.org(IMAGE_BASE);
+    image.j("init");
+    image.org(TRAP_VECTOR);
+    image.label("trap");
+    emit_loads(image, 3, 16);
+    image.csrc(CSR_MSTATUS, T5);
+    image.mret();
+
+    image.label("init");
+    image.la(T0, "trap");
+    image.csrw(CSR_MTVEC, T0);
+    image.li(S0, RAM_WINDOW);
+    image.li(S5, LOAD_WINDOW);
+    image.li(T5, 32'd1 << MSTATUS_MPIE_BIT);
+    image.li(S6, mie_mask);
+    image.csrw(CSR_MIE, S6);
+    image.li(T1, 400);
+    image.label("settle");
+    image.addi(T1, T1, -1);
+    image.bnez(T1, "settle");
+  endfunction
+
+  function automatic void emit_wake_epilogue(hlsc_tb_asm image);
+    image.li(S3, 100);
+    image.label("count");
+    image.addi(A0, A0, 1);
+    image.sw(A0, S0, 0);
+    image.addi(S3, S3, -1);
+    image.bnez(S3, "count");
+    emit_idle(image);
+  endfunction
+
+  function automatic hlsc_tb_asm wake_load_program(int unsigned turns, int unsigned loads);
+    hlsc_tb_asm image;
+    image = new();
+    emit_wake_prologue(image, 32'd1 << IRQ_CAUSE[0]);
+    for (int unsigned turn = 0; turn < turns; turn++) begin
+      image.wfi();
+      emit_loads(image, loads, turn);
+      repeat (6) image.nop();
+    end
+    emit_wake_epilogue(image);
+    return image;
+  endfunction
+
+  // Random blocks. An NMI block sleeps with mie clear, and the testbench
+  // wakes it with an NMI pulse, so that no NMI is ever taken inside the
+  // handler of an IRQ.
+  typedef enum int unsigned {
+    BLOCK_WAKE_LOADS,
+    BLOCK_WAKE_TRAP,
+    BLOCK_IRQ,
+    BLOCK_NMI,
+    BLOCK_ALU,
+    BLOCK_STORE,
+    BLOCK_LOADS,
+    BLOCK_KINDS
+  } wake_block_e;
+
+  int unsigned wake_blocks_made[BLOCK_KINDS];
+
+  function automatic hlsc_tb_asm wake_mix_program(int unsigned blocks);
+    hlsc_tb_asm  image;
+    hlsc_tb_rng  rng;
+    int unsigned weights[];
+    rng = new(seed * 31 + 7);
+    weights = '{6, 2, 2, 1, 3, 1, 2};
+    foreach (wake_blocks_made[i]) wake_blocks_made[i] = 0;
+    image = new();
+    emit_wake_prologue(image, 32'd1 << IRQ_CAUSE[0]);
+    for (int unsigned block = 0; block < blocks; block++) begin
+      wake_block_e kind;
+      kind = wake_block_e'(rng.pick(weights));
+      wake_blocks_made[kind]++;
+      case (kind)
+        BLOCK_WAKE_LOADS: begin
+          image.wfi();
+          emit_loads(image, rng.range(1, 4), rng.below(32));
+        end
+        BLOCK_WAKE_TRAP: begin
+          image.wfi();
+          image.csrrsi(ZERO, CSR_MSTATUS, 5'(1 << MSTATUS_MIE_BIT));
+        end
+        BLOCK_IRQ: image.csrrsi(ZERO, CSR_MSTATUS, 5'(1 << MSTATUS_MIE_BIT));
+        BLOCK_NMI: begin
+          image.csrw(CSR_MIE, ZERO);
+          image.wfi();
+          image.csrw(CSR_MIE, S6);
+        end
+        BLOCK_ALU: begin
+          repeat (rng.range(1, 6)) image.addi(A0, A0, int'(rng.below(100)));
+        end
+        BLOCK_STORE: image.sw(A0, S0, int'(4 * rng.below(32)));
+        default: emit_loads(image, rng.range(1, 3), rng.below(32));
+      endcase
+    end
+    emit_wake_epilogue(image);
+    return image;
+  endfunction
+
+  // Wakes a lead that sleeps with no line enabled with an NMI pulse of two cycles
+  task automatic nmi_at_sleep();
+    hlsc_tb_irq_knobs irq;
+    int unsigned      asleep;
+    irq    = get_irq_knobs();
+    asleep = 0;
+    forever begin
+      cycles(1);
+      asleep = lead_core.is_sleeping() ? asleep + 1 : 0;
+      if (asleep >= 4 && tb_cycle > irq.pulse_at + irq.pulse_cycles + 4) begin
+        irq.pulse_nmi    = 1'b1;
+        irq.pulse_lines  = '0;
+        irq.pulse_cycles = 2;
+        irq.pulse_at     = tb_cycle + 1;
+        asleep           = 0;
+        while (lead_core.is_sleeping()) cycles(1);
+      end
+    end
+  endtask
+
+  // Faults counted nowhere, read at the ports
+  task automatic expect_clean_status();
+    logic [31:0] value;
+    reg_read(REG_STATUS, value);
+    expect_that(value[3:2] == 2'b00, $sformatf("STATUS %08x shows the safe state or a rollback",
+                                               value));
+    reg_read(REG_IRQ_STATUS, value);
+    expect_that(value[1:0] == 2'b00 && value[3] == 1'b0,
+                $sformatf("IRQ_STATUS %08x shows a fault, the safe state or a rollback", value));
+    for (int source = 0; source < NUM_FSRC; source++) begin
+      reg_read(REG_BUCKET_BASE + 12'(4 * source), value);
+      expect_that(value == 0, $sformatf("fault counter %0d holds %0d", source, value));
+    end
+    expect_that(safe_state === 1'b0, "safe state entered");
+  endtask
+
+  // The fastest trailing core the ports allow: two records a cycle, every read
+  // presented as soon as the fence admits its record, RREADY always high.
+  function automatic void fastest_trailing_core();
+    trail_core.knobs.full_rate();
+    trail_core.knobs.reads_max  = 8;
+    trail_core.knobs.rready_pct = 100;
+  endfunction
+
+  // CUT-OFFS AFTER A WAKE WHOSE NEXT RECORD IS A LOAD
+  task automatic test_wake_load_cutoff();
+    hlsc_tb_irq_knobs irq;
+    int unsigned      latency;
+    int unsigned      turns;
+    latency = 8;
+    turns   = 1;
+    load_program(wake_load_program(turns, 3));
+    hlsc_ref_expect_no_faults(1);
+    quiet_irq_lines();
+    irq = get_irq_knobs();
+    lead_core.knobs.full_rate();
+    lead_core.knobs.reads_max = 4;
+    fastest_trailing_core();
+    mem.ar_ready_pct     = 100;
+    mem.read_latency_min = 2;
+    mem.read_latency_max = 2;
+    start();
+    resync(latency, MODE_ROLLBACK);
+    irq.lines           = 4'b0001;
+    irq.raise_per_mille = 1000;
+    wait_lead_at_idle(20000);
+    drain(latency);
+    read_status();
+    check_all_verified(latency);
+    check_memory();
+    expect_that(model_count(N_EVENTS) == turns,
+                $sformatf("%0d events logged, expected %0d wakes", model_count(N_EVENTS), turns));
+    expect_clean_status();
+    expect_no_fault();
+    notes.push_back($sformatf("largest lag %0d cycles", model_count(N_MAX_LAG)));
+    finish(300);
+  endtask
+
+  task automatic test_wake_cutoff_random(int unsigned latency, mode_e mode);
+    hlsc_tb_irq_knobs irq;
+    hlsc_tb_rng       rng;
+    rng = new(seed * 17 + 3);
+    load_program(wake_mix_program(320));
+    hlsc_ref_expect_no_faults(1);
+    quiet_irq_lines();
+    irq = get_irq_knobs();
+    lead_core.knobs.full_rate();
+    lead_core.knobs.set_widths(0, 1, 4);
+    lead_core.knobs.reads_max = 4;
+    fastest_trailing_core();
+    mem.ar_ready_pct     = 100;
+    mem.read_latency_min = 2;
+    mem.read_latency_max = rng.range(2, 8);
+    start();
+    resync(latency, mode);
+    irq.lines           = 4'b0001;
+    irq.raise_per_mille = 1000;
+    fork
+      nmi_at_sleep();
+    join_none
+    wait_lead_at_idle(40000);
+    drain(latency);
+    read_status();
+    check_all_verified(latency);
+    check_memory();
+    check_nmi_pairs(wake_blocks_made[BLOCK_NMI]);
+    expect_that(model_count(N_EVENTS) >= wake_blocks_made[BLOCK_WAKE_LOADS] +
+                                         2 * wake_blocks_made[BLOCK_WAKE_TRAP] +
+                                         wake_blocks_made[BLOCK_IRQ] +
+                                         wake_blocks_made[BLOCK_NMI],
+                $sformatf("%0d events logged, the program has %0d wakes, %0d wake-trap pairs, %0d IRQs and %0d NMIs",
+                          model_count(N_EVENTS), wake_blocks_made[BLOCK_WAKE_LOADS],
+                          wake_blocks_made[BLOCK_WAKE_TRAP], wake_blocks_made[BLOCK_IRQ],
+                          wake_blocks_made[BLOCK_NMI]));
+    expect_clean_status();
+    expect_no_fault();
+    notes.push_back($sformatf("%0d wakes before loads, %0d wake-trap pairs, %0d IRQs, %0d NMIs, largest lag %0d",
+                              wake_blocks_made[BLOCK_WAKE_LOADS],
+                              wake_blocks_made[BLOCK_WAKE_TRAP], wake_blocks_made[BLOCK_IRQ],
+                              wake_blocks_made[BLOCK_NMI], model_count(N_MAX_LAG)));
+    finish(1000);
+  endtask
+
+  // A WOKEN LEAD KEEPS ITS LINES
+  // The lead sleeps in a WFI whose next record is a load and wakes three
+  // cycles after its wake condition shows. A two-cycle pulse on irq_in (or
+  // nmi_in) must reach the lead and stay until that next record retires.
+  typedef enum int unsigned {
+    PULSE_ENABLED,   // line 0 enabled in mie, it wakes the lead
+    PULSE_MASKED,    // line 0 not enabled, line 1 wakes the lead later
+    PULSE_NMI        // NMI with no line enabled
+  } pulse_kind_e;
+
+  function automatic hlsc_tb_asm wake_pulse_program(pulse_kind_e kind);
+    hlsc_tb_asm  image;
+    logic [31:0] mie_mask;
+    case (kind)
+      PULSE_ENABLED: mie_mask = 32'd1 << IRQ_CAUSE[0];
+      PULSE_MASKED:  mie_mask = 32'd1 << IRQ_CAUSE[1];
+      default:       mie_mask = '0;
+    endcase
+    image = new();
+    emit_wake_prologue(image, mie_mask);
+    image.csrrsi(ZERO, CSR_MSTATUS, 5'(1 << MSTATUS_MIE_BIT));
+    image.label("sleep");
+    image.wfi();
+    emit_loads(image, 3, 0);
+    emit_wake_epilogue(image);
+    return image;
+  endfunction
+
+  task automatic test_wake_pulse(pulse_kind_e kind, mode_e mode);
+    hlsc_tb_irq_knobs irq;
+    int unsigned      latency;
+    logic [SEQ_W-1:0] wfi_seq;
+    longint unsigned  start_cycle;
+    longint unsigned  seen_at;
+    longint unsigned  retired_at;
+    logic [1:0]       kept;
+    bit               dropped;
+    latency = 32;
+    load_program(wake_pulse_program(kind));
+    hlsc_ref_expect_no_faults(1);
+    quiet_irq_lines();
+    irq = get_irq_knobs();
+    lead_core.knobs.full_rate();
+    lead_core.knobs.wake_delay = 3;
+    lead_core.knobs.wake_latch = 1'b1;
+    trail_core.knobs.full_rate();
+    start();
+    resync(latency, mode);
+
+    // Pulse once the lead has slept a while
+    start_cycle = tb_cycle;
+    while (!(lead_core.is_sleeping() && lead_core.state().pc == prog.addr_of("sleep") + 4) &&
+           tb_cycle < start_cycle + 20000)
+      cycles(1);
+    expect_that(lead_core.is_sleeping(), "the lead did not reach its WFI");
+    wfi_seq = lead_core.last_seq();
+    cycles(6);
+    irq.pulse_lines  = kind == PULSE_NMI ? 4'b0000 : 4'b0001;
+    irq.pulse_nmi    = kind == PULSE_NMI;
+    irq.pulse_cycles = 2;
+    irq.pulse_at     = tb_cycle + 1;
+
+    // Line 1 wakes a lead that does not wake on line 0
+    if (kind == PULSE_MASKED) begin
+      cycles(12);
+      irq.pulse_lines  = 4'b0010;
+      irq.pulse_cycles = 2;
+      irq.pulse_at     = tb_cycle + 1;
+    end
+
+    // Each cycle until the record after the WFI retires, a line seen must still be high
+    kept     = '0;
+    dropped  = 1'b0;
+    seen_at  = 0;
+    retired_at = 0;
+    start_cycle = tb_cycle;
+    while (tb_cycle < start_cycle + 2000) begin
+      logic [1:0] now;
+      cycles(1);
+      if (lead_core.last_seq() != wfi_seq) begin
+        retired_at = tb_cycle - 1;
+        break;
+      end
+      now = kind == PULSE_NMI ? {1'b0, hlsc_tb_top.lead_bus.nmi} : hlsc_tb_top.lead_bus.irq[1:0];
+      if ((kept & ~now) != 0 && !dropped) begin
+        dropped = 1'b1;
+        expect_that(1'b0, $sformatf("lead %s %02b in cycle %0d after %02b, record %04x after the WFI not retired",
+                                    kind == PULSE_NMI ? "NMI" : "lines", now, tb_cycle, kept,
+                                    wfi_seq + 1'b1));
+      end
+      if (now != 0 && seen_at == 0) seen_at = tb_cycle;
+      kept |= now;
+    end
+    expect_that(lead_core.last_seq() != wfi_seq, "the lead did not retire the record after its WFI");
+    expect_that(seen_at != 0, "the pulse never reached the lead");
+
+    wait_lead_at_idle(20000);
+    drain(latency);
+    read_status();
+    check_all_verified(latency);
+    check_memory();
+    check_nmi_pairs(kind == PULSE_NMI ? 1 : 0);
+    expect_that(model_count(N_EVENTS) == 1,
+                $sformatf("%0d events logged, expected 1", model_count(N_EVENTS)));
+    expect_clean_status();
+    expect_no_fault();
+    notes.push_back($sformatf("WFI %04x, pulse seen by the lead in cycle %0d, next record in %0d",
+                              wfi_seq, seen_at, retired_at));
+    finish(200);
+  endtask
+
+  // DISPATCH
+  task automatic run_wake_test(string name, output bit known);
+    string       mode_name;
+    string       kind_name;
+    int unsigned latency;
+    mode_e       mode;
+    pulse_kind_e kind;
+    if (!$value$plusargs("MODE=%s", mode_name)) mode_name = "rollback";
+    if (!$value$plusargs("LAT=%d", latency)) latency = 8;
+    if (!$value$plusargs("PULSE=%s", kind_name)) kind_name = "enabled";
+    mode  = mode_name == "detect" ? MODE_DETECT : MODE_ROLLBACK;
+    kind  = kind_name == "nmi" ? PULSE_NMI : kind_name == "masked" ? PULSE_MASKED : PULSE_ENABLED;
+    known = 1'b1;
+    case (name)
+      "test_wake_load_cutoff":   fork test_wake_load_cutoff(); join
+      "test_wake_cutoff_random": fork test_wake_cutoff_random(latency, mode); join
+      "test_wake_pulse":         fork test_wake_pulse(kind, mode); join
+      default:                   known = 1'b0;
+    endcase
+  endtask

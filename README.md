@@ -193,10 +193,23 @@ whole block is laid out clean at both corners. Its known issues are listed apart
 ## Known issues
 
 Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
-reasoning, with its reason. No test in `dv/tests.list` is known to fail.
+reasoning, with its reason. The tests marked `known-failing` in `dv/tests.list` fail for the
+two interrupt issues at the head of the lockstep list.
 
 ### Lockstep subsystem
 
+- After a wake event whose next record is a load, the trailing fence admits only that load
+  until the trailing core has retired it, so the trailing read of the record after it cannot
+  start before then. With a trailing core as fast as the ports allow, the records after the
+  load miss their cut-offs at latencies 8 to 12 (timing faults, then rollbacks or the safe
+  state). `test_wake_load_cutoff_l8` and `test_wake_cutoff_random_l8_*` to
+  `test_wake_cutoff_random_l12_*` fail for this reason.
+- A lead that sleeps in WFI does not keep a line that it has seen when `irq_in` falls again
+  before the lead's next boundary, against the rule of Lead presentation. With a two-cycle
+  pulse the lead logs a wake event in place of the IRQ, the trailing core traps where the
+  lead did not, and a fault follows. `test_wake_pulse_rollback`, `test_wake_pulse_detect` and
+  the two `test_wake_pulse_masked_*` tests fail for this reason. The NMI variants pass,
+  because a pending NMI stays until the lead takes it.
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
   load-queue entry that no lead read fills. `unit_recovery_drain_fault` and the recovery
