@@ -528,6 +528,7 @@ static struct {
   int64_t mismatch_irq;
   int64_t halt_sb_full;
   int64_t evt_record_cycle;  /* port cycle of the last lead record that logged an event */
+  int64_t evt_hold_until;    /* last cycle of the lead fence's hold after that record */
   int64_t halt_werr;
   int64_t slot1_only;
   int64_t wfi_nmi;
@@ -1305,6 +1306,7 @@ static void event_log(uint16_t seq, int kind, uint32_t lines, int nmi) {
   ev->nmi = nmi;
   ev->created = m.cycle;
   m.evt_record_cycle = m.cycle;
+  if (m.evt_hold_until < m.cycle + 1) m.evt_hold_until = m.cycle + 1;
   ev->trail_u = -1;
   ev->trail_step1 = -1;
   ev->trail_r = -1;
@@ -1893,6 +1895,24 @@ static void halt_answer_reads(void) {
 }
 
 /* TRAILING READS */
+/* A trailing read accepted in step 2 is the read of S + 1, so step 3 starts in the next cycle */
+static int64_t delivery_cycle(const event_t *ev, int lead_side);
+
+static void trail_read_step3(void) {
+  if (!lockstep() || in_halt()) return;
+  for (int i = 0; i < m.evt_count; i++) {
+    event_t *ev = &m.evt[i];
+    int64_t d;
+    if (ev->trail_done) continue;
+    d = delivery_cycle(ev, 0);
+    if (d < 0 || m.cycle < d) return;
+    trace("trailing read in step 2 of the event at %04x", ev->seq);
+    ev->trail_done = 1;
+    m.events_delivered++;
+    return;
+  }
+}
+
 static void trail_read_accept(int id, uint32_t addr, int len, int size) {
   tread_t *t;
   int open = (int)(m.trd_tail - m.trd_head);
@@ -1906,6 +1926,7 @@ static void trail_read_accept(int id, uint32_t addr, int len, int size) {
   t->size = size;
   t->accepted = m.cycle;
   trace("trail AR %08x size %d", addr, size);
+  trail_read_step3();
   t->lq_no = -1;
   m.trd_tail++;
   m.trail_reads++;
@@ -1991,6 +2012,9 @@ static void trail_read_beat(int id, uint64_t data, int resp, int last) {
             (unsigned long long)data, resp);
   } else if (t->lq_no >= m.lq_head && t->lq_no < m.lq_tail) {
     lq_t *e = &m.lq[t->lq_no % LQ_RING];
+    if (t->beats == 0 && m.cycle < t->accepted + 3)
+      error(REF_CAT_READ, "trailing read of %08x answered %lld cycles after its handshake, 3 at "
+                          "the earliest", t->addr, (long long)(m.cycle - t->accepted));
     if (!e->filled) {
       error(REF_CAT_READ, "trailing read of %08x answered before the lead's data was known",
             t->addr);
@@ -2496,9 +2520,11 @@ static void check_lead_fence(void) {
   int64_t pending_writes = m.store_records - m.sb_tail;
   int64_t free_entries = SB_ENTRIES - sb_occupancy();
   int64_t shim = m.lead_tail - m.lead_head;
-  int held_after_event = m.evt_record_cycle > 0 && m.cycle == m.evt_record_cycle + 1;
+  int held_after_event = m.evt_record_cycle > 0 && m.cycle > m.evt_record_cycle &&
+                         m.cycle <= m.evt_hold_until;
   if (held_after_event && !m.fence_en[0] && !m.resync_req && !m.replay && !m.safe)
-    error(REF_CAT_PORT, "lead fence open in the cycle after a record that logged an event");
+    error(REF_CAT_PORT, "lead fence open %lld cycles after a record that logged an event",
+          (long long)(m.cycle - m.evt_record_cycle));
   if (!m.fence_en[0]) return;
   if (m.fence_seq[0] != m.lead_last_now)
     error(REF_CAT_PORT, "lead fence closed at %04x, lead_last is %04x", m.fence_seq[0],
@@ -2804,6 +2830,8 @@ static void lead_record(rec_t r) {
       event_log((uint16_t)(r.seq - 1u), EVT_NMI, 0, 0);
     } else if (m.lead_wfi_valid && r.seq == (uint16_t)(m.lead_wfi_seq + 1u)) {
       event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or);
+      /* The trailing core needs five cycles for a wake whose next record is load-class */
+      if (load_class(&r)) m.evt_hold_until = m.cycle + 5;
     }
   }
   if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) {

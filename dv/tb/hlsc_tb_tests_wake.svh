@@ -148,6 +148,71 @@
     expect_that(safe_state === 1'b0, "safe state entered");
   endtask
 
+  // STIMULUS AND ANSWER TIMING
+  // The lead must not retire more than m + L - 6 load-class records in any m
+  // consecutive cycles, a pattern that no trailing core can follow at short
+  // latencies. Each trailing read must be answered exactly three cycles after
+  // its handshake while RREADY stays high. Both are sampled at the rising edge,
+  // as the monitor does.
+  int unsigned lead_loads_per_cycle[$];
+  int unsigned trail_answer_late;
+  int unsigned trail_answers;
+
+  task automatic watch_load_timing();
+    longint unsigned accepted[$];
+    longint unsigned cycle;
+    cycle = 0;
+    forever begin
+      int unsigned loads;
+      @(posedge clk);
+      cycle++;
+      loads = 0;
+      for (int slot = 0; slot < 2; slot++)
+        if (hlsc_tb_top.lead_bus.cmt_valid[slot] &&
+            (hlsc_tb_top.lead_bus.cmt_trap[slot] ? hlsc_tb_top.lead_bus.cmt_cause[slot] == CAUSE_LAF :
+                                                   hlsc_tb_top.lead_bus.cmt_insn[slot][6:0] == OPC_LOAD))
+          loads++;
+      lead_loads_per_cycle.push_back(loads);
+      if (hlsc_tb_top.trail_bus.m_rvalid && hlsc_tb_top.trail_bus.m_rready && accepted.size() != 0) begin
+        longint unsigned at;
+        at = accepted.pop_front();
+        trail_answers++;
+        if (cycle != at + 3) begin
+          if (trail_answer_late < 4)
+            tb_error($sformatf("trailing read answered %0d cycles after its handshake, expected 3",
+                               cycle - at));
+          trail_answer_late++;
+        end
+      end
+      if (hlsc_tb_top.trail_bus.m_arvalid && hlsc_tb_top.trail_bus.m_arready)
+        accepted.push_back(cycle);
+    end
+  endtask
+
+  function automatic void check_load_timing(int unsigned latency);
+    int most;
+    int window;
+    most = 0;
+    for (int length = 1; length <= 32; length++) begin
+      int sum;
+      sum = 0;
+      foreach (lead_loads_per_cycle[i]) begin
+        sum += lead_loads_per_cycle[i];
+        if (i >= length) sum -= lead_loads_per_cycle[i - length];
+        if (i + 1 >= length && sum - length > most) begin
+          most   = sum - length;
+          window = length;
+        end
+      end
+    end
+    expect_that(most <= int'(latency) - 6,
+                $sformatf("the lead retired %0d load-class records in %0d cycles, beyond m + L - 6",
+                          most + window, window));
+    expect_that(trail_answer_late == 0 && trail_answers != 0,
+                $sformatf("%0d of %0d trailing reads not answered in the third cycle",
+                          trail_answer_late, trail_answers));
+  endfunction
+
   // The fastest trailing core the ports allow: two records a cycle, every read
   // presented as soon as the fence admits its record, RREADY always high.
   function automatic void fastest_trailing_core();
@@ -175,6 +240,9 @@
     mem.read_latency_max = 2;
     start();
     resync(latency, MODE_ROLLBACK);
+    fork
+      watch_load_timing();
+    join_none
     irq.lines           = 4'b0001;
     irq.raise_per_mille = 1000;
     wait_lead_at_idle(20000);
@@ -182,6 +250,7 @@
     read_status();
     check_all_verified(latency);
     check_memory();
+    check_load_timing(latency);
     expect_that(model_count(N_EVENTS) == turns,
                 $sformatf("%0d events logged, expected %0d wakes", model_count(N_EVENTS), turns));
     expect_clean_status();
@@ -200,7 +269,7 @@
     irq = get_irq_knobs();
     lead_core.knobs.full_rate();
     lead_core.knobs.set_widths(0, 1, 4);
-    lead_core.knobs.reads_max = 4;
+    lead_core.knobs.reads_max = 2;
     fastest_trailing_core();
     mem.ar_ready_pct     = 100;
     mem.read_latency_min = 2;
@@ -211,12 +280,14 @@
     irq.raise_per_mille = 1000;
     fork
       nmi_at_sleep();
+      watch_load_timing();
     join_none
     wait_lead_at_idle(40000);
     drain(latency);
     read_status();
     check_all_verified(latency);
     check_memory();
+    check_load_timing(latency);
     check_nmi_pairs(wake_blocks_made[BLOCK_NMI]);
     expect_that(model_count(N_EVENTS) >= wake_blocks_made[BLOCK_WAKE_LOADS] +
                                          2 * wake_blocks_made[BLOCK_WAKE_TRAP] +

@@ -199,11 +199,12 @@ two interrupt issues at the head of the lockstep list.
 ### Lockstep subsystem
 
 - After a wake event whose next record is a load, the trailing fence admits only that load
-  until the trailing core has retired it, so the trailing read of the record after it cannot
-  start before then. With a trailing core as fast as the ports allow, the records after the
-  load miss their cut-offs at latencies 8 to 12 (timing faults, then rollbacks or the safe
-  state). `test_wake_load_cutoff_l8` and `test_wake_cutoff_random_l8_*` to
-  `test_wake_cutoff_random_l12_*` fail for this reason.
+  until the trailing core has retired it, and the lead is held for one cycle only, against
+  Three-step delivery and Fences. With a trailing core as fast as the ports allow, the
+  records after the load miss their cut-offs at latencies 8 to 12 (timing faults, then
+  rollbacks or the safe state). `test_wake_load_cutoff_l8` and every
+  `test_wake_cutoff_random_*` test fail for this reason, those at L = 16 on the fence and
+  line checks alone.
 - A lead that sleeps in WFI does not keep a line that it has seen when `irq_in` falls again
   before the lead's next boundary, against the rule of Lead presentation. With a two-cycle
   pulse the lead logs a wake event in place of the IRQ, the trailing core traps where the
