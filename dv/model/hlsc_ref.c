@@ -420,6 +420,8 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
+  int lead_nmi_handler;      /* NMI-in-service of the lead, from its records */
+  int lead_wfi_in_handler;   /* the lead was in its NMI handler at its last WFI */
   int lead_kept;             /* woken lead keeps its lines and NMI until its next boundary */
   uint32_t lead_kept_irq;
   int lead_kept_nmi;
@@ -2242,6 +2244,7 @@ static void halt_cycle(void) {
 }
 
 static void resume_events(uint16_t loaded_seq) {
+  m.lead_nmi_handler = m.shadow.nmi;
   for (int i = 0; i < m.evt_count; i++) {
     event_t *ev = &m.evt[i];
     ev->trail_done = 0;
@@ -2292,6 +2295,7 @@ static void end_halt(void) {
   if (m.halt.kind == HALT_RESYNC) {
     m.resync_req = 0;
     m.resyncs++;
+    m.lead_nmi_handler = m.shadow.nmi;
     if (m.halt.load_start >= 0) {
       m.mode = m.halt.new_mode;
       m.latency = m.halt.new_latency;
@@ -2829,7 +2833,7 @@ static void lead_record(rec_t r) {
     } else if (is_nmi) {
       event_log((uint16_t)(r.seq - 1u), EVT_NMI, 0, 0);
     } else if (m.lead_wfi_valid && r.seq == (uint16_t)(m.lead_wfi_seq + 1u)) {
-      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or);
+      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or && m.lead_wfi_in_handler);
       /* The trailing core needs five cycles for a wake whose next record is load-class */
       if (load_class(&r)) m.evt_hold_until = m.cycle + 5;
     }
@@ -2847,7 +2851,10 @@ static void lead_record(rec_t r) {
     m.lead_nmi_traps++;
   }
   m.replay_nmi_repeat = 0;
+  if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) m.lead_nmi_handler = 1;
+  if (r.kind == KIND_MRET) m.lead_nmi_handler = 0;
   if (r.kind == KIND_WFI) {
+    m.lead_wfi_in_handler = m.lead_nmi_handler;
     m.lead_wfi_valid = 1;
     m.lead_wfi_seq = r.seq;
     m.lead_wfi_cycle = m.cycle;
