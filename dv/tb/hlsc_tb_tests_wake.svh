@@ -259,7 +259,10 @@
     finish(300);
   endtask
 
-  task automatic test_wake_cutoff_random(int unsigned latency, mode_e mode);
+  // With paced set, the trailing core retires no record earlier than L - 6
+  // cycles after the lead, the largest lag at S that Cut-off allows before a
+  // wake whose next record is a load.
+  task automatic test_wake_cutoff_random(int unsigned latency, mode_e mode, bit paced);
     hlsc_tb_irq_knobs irq;
     hlsc_tb_rng       rng;
     rng = new(seed * 17 + 3);
@@ -271,6 +274,7 @@
     lead_core.knobs.set_widths(0, 1, 4);
     lead_core.knobs.reads_max = 2;
     fastest_trailing_core();
+    if (paced) trail_core.pace_behind(lead_core, latency - 6);
     mem.ar_ready_pct     = 100;
     mem.read_latency_min = 2;
     mem.read_latency_max = rng.range(2, 8);
@@ -432,7 +436,8 @@
     known = 1'b1;
     case (name)
       "test_wake_load_cutoff":   fork test_wake_load_cutoff(); join
-      "test_wake_cutoff_random": fork test_wake_cutoff_random(latency, mode); join
+      "test_wake_cutoff_random":
+        fork test_wake_cutoff_random(latency, mode, $test$plusargs("PACED")); join
       "test_wake_pulse":         fork test_wake_pulse(kind, mode); join
       default:                   known = 1'b0;
     endcase
