@@ -420,11 +420,13 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
-  int lead_nmi_handler;      /* NMI-in-service of the lead, from its records */
-  int lead_wfi_in_handler;   /* the lead was in its NMI handler at its last WFI */
   int lead_kept;             /* woken lead keeps its lines and NMI until its next boundary */
   uint32_t lead_kept_irq;
   int lead_kept_nmi;
+  int dropped_hold;          /* an event dropped at a replay end that can still hold */
+  uint16_t dropped_hold_seq; /* the trailing fence, at this number */
+  int lead_nmi_active;       /* the lead is in its NMI handler, from its records */
+  int lead_wfi_nmi_active;   /* and was at its last WFI */
   int64_t events_logged;
   int64_t event_pairs;       /* lead cycles that logged two events */
   int64_t events_delivered;
@@ -531,6 +533,7 @@ static struct {
   int64_t halt_sb_full;
   int64_t evt_record_cycle;  /* port cycle of the last lead record that logged an event */
   int64_t evt_hold_until;    /* last cycle of the lead fence's hold after that record */
+  int64_t replay_hold_from;  /* a replaying lead retired S + 1 on the logged path */
   int64_t halt_werr;
   int64_t slot1_only;
   int64_t wfi_nmi;
@@ -1308,7 +1311,7 @@ static void event_log(uint16_t seq, int kind, uint32_t lines, int nmi) {
   ev->nmi = nmi;
   ev->created = m.cycle;
   m.evt_record_cycle = m.cycle;
-  if (m.evt_hold_until < m.cycle + 1) m.evt_hold_until = m.cycle + 1;
+  m.evt_hold_until = m.cycle + 5;
   ev->trail_u = -1;
   ev->trail_step1 = -1;
   ev->trail_r = -1;
@@ -2244,7 +2247,6 @@ static void halt_cycle(void) {
 }
 
 static void resume_events(uint16_t loaded_seq) {
-  m.lead_nmi_handler = m.shadow.nmi;
   for (int i = 0; i < m.evt_count; i++) {
     event_t *ev = &m.evt[i];
     ev->trail_done = 0;
@@ -2291,11 +2293,11 @@ static void end_halt(void) {
   m.sb_w_next = max64(m.sb_w_next, m.sb_head);
   m.lead_wfi_valid = 0;
   m.trail_wfi_valid = 0;
+  if (m.halt.load_cycles != 0) m.lead_nmi_active = (int)(m.halt.load_data[41] & 1u);
 
   if (m.halt.kind == HALT_RESYNC) {
     m.resync_req = 0;
     m.resyncs++;
-    m.lead_nmi_handler = m.shadow.nmi;
     if (m.halt.load_start >= 0) {
       m.mode = m.halt.new_mode;
       m.latency = m.halt.new_latency;
@@ -2350,8 +2352,13 @@ static void replay_end(int early, const char *why) {
      hold is not checked */
   if (m.resync_req) m.resync_req_at = INT64_MAX / 2;
   m.retained_count = m.retained_next;
+  m.dropped_hold = 0;
   for (int i = m.evt_count - 1; i >= 0; i--) {
     if (m.evt[i].lead_replay && !m.evt[i].lead_done) {
+      if (!m.evt[i].trail_done) {
+        m.dropped_hold = 1;
+        m.dropped_hold_seq = m.evt[i].seq;
+      }
       if (m.evt[i].kind == EVT_NMI) {
         if (m.nmi_latch == 0) m.nmi_latch_at = m.cycle;
         if (m.nmi_latch < 3) m.nmi_latch++;
@@ -2388,10 +2395,13 @@ static void replay_record(const rec_t *r) {
     ev->lead_done = 1;
     ev->trail_e = m.cycle;
     if (!ok) {
+      /* The new path did not take this event, so it is dropped with the rest */
+      ev->lead_done = 0;
       replay_end(1, "lead did not take the logged event");
       return;
     }
     if (is_nmi) m.replay_nmi_repeat = 1;
+    m.replay_hold_from = m.cycle;
 
     /* The record that completes one event can be S of the next */
     ev = lead_replay_event();
@@ -2448,6 +2458,11 @@ static void check_trailing_outputs(void) {
     delivery_expect(ev, 0, &fence, &lines, &nmi);
     fence = seq_earlier(m.lead_last_now, fence);
   }
+  /* The log drops the events when its walk sees the record that ends the replay, a cycle
+     after the lead port, and a dropped event can hold the fence for one cycle more */
+  if (m.dropped_hold && m.cycle <= m.replay_end_at + 2 && m.fence_en[1] &&
+      m.fence_seq[1] == seq_earlier(m.lead_last_now, m.dropped_hold_seq))
+    fence = m.fence_seq[1];
   if (!m.fence_en[1] || m.fence_seq[1] != fence)
     error(REF_CAT_IRQ, "trailing fence %d/%04x, expected 1/%04x (lead at %04x)", m.fence_en[1],
           m.fence_seq[1], fence, m.lead_last_now);
@@ -2471,6 +2486,12 @@ static void check_lead_outputs(void) {
     uint16_t fence = 0;
     uint32_t lines = 0;
     int nmi = 0;
+    if (m.replay_hold_from > 0 && m.cycle > m.replay_hold_from &&
+        m.cycle <= m.replay_hold_from + 5 &&
+        (!m.fence_en[0] || m.fence_seq[0] != m.lead_last_now))
+      error(REF_CAT_PORT, "lead fence %d/%04x %lld cycles after the replaying lead retired an S + 1, "
+                          "expected held at %04x", m.fence_en[0], m.fence_seq[0],
+            (long long)(m.cycle - m.replay_hold_from), m.lead_last_now);
     if (ev) {
       delivery_expect(ev, 1, &fence, &lines, &nmi);
       if (!m.fence_en[0] || !seq_at_or_before(m.fence_seq[0], fence) ||
@@ -2530,6 +2551,10 @@ static void check_lead_fence(void) {
     error(REF_CAT_PORT, "lead fence open %lld cycles after a record that logged an event",
           (long long)(m.cycle - m.evt_record_cycle));
   if (!m.fence_en[0]) return;
+  /* STATUS.REPLAY stays high for a cycle after the 64th cycle without progress, and in
+     that cycle the lead fence can still stand at S + 1 of step 2 */
+  if (m.cycle <= m.replay_end_at + 1 && m.fence_seq[0] == (uint16_t)(m.lead_last_now + 1u))
+    return;
   if (m.fence_seq[0] != m.lead_last_now)
     error(REF_CAT_PORT, "lead fence closed at %04x, lead_last is %04x", m.fence_seq[0],
           m.lead_last_now);
@@ -2807,6 +2832,8 @@ static void lead_record(rec_t r) {
   if (m.lead_next == 0xFFFFu) m.wraps++;
   m.lead_next++;
   m.lead_count++;
+  if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) m.lead_nmi_active = 1;
+  else if (r.kind == KIND_MRET) m.lead_nmi_active = 0;
   if (!m.first_lead_pc_valid) {
     m.first_lead_pc = r.pc;
     m.first_lead_pc_valid = 1;
@@ -2833,9 +2860,7 @@ static void lead_record(rec_t r) {
     } else if (is_nmi) {
       event_log((uint16_t)(r.seq - 1u), EVT_NMI, 0, 0);
     } else if (m.lead_wfi_valid && r.seq == (uint16_t)(m.lead_wfi_seq + 1u)) {
-      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or && m.lead_wfi_in_handler);
-      /* The trailing core needs five cycles for a wake whose next record is load-class */
-      if (load_class(&r)) m.evt_hold_until = m.cycle + 5;
+      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or && m.lead_wfi_nmi_active);
     }
   }
   if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) {
@@ -2851,15 +2876,13 @@ static void lead_record(rec_t r) {
     m.lead_nmi_traps++;
   }
   m.replay_nmi_repeat = 0;
-  if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) m.lead_nmi_handler = 1;
-  if (r.kind == KIND_MRET) m.lead_nmi_handler = 0;
   if (r.kind == KIND_WFI) {
-    m.lead_wfi_in_handler = m.lead_nmi_handler;
     m.lead_wfi_valid = 1;
     m.lead_wfi_seq = r.seq;
     m.lead_wfi_cycle = m.cycle;
     m.lead_irq_or = m.core_irq[0];
     m.lead_nmi_or = m.core_nmi[0];
+    m.lead_wfi_nmi_active = m.lead_nmi_active;
   } else {
     m.lead_wfi_valid = 0;
   }
@@ -3417,11 +3440,10 @@ void hlsc_ref_end(int64_t cycle) {
   for (int i = 0; i < m.evt_count; i++)
     if (m.evt[i].trail_e == cycle) m.evt[i].trail_e_add = m.replay ? 3 : 2;
 
-  /* A replay that an event alone holds for 64 cycles ends */
+  /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2 */
   if (m.replay && !in_halt()) {
     event_t *held = lead_replay_event();
-    int64_t d = held ? delivery_cycle(held, 1) : -1;
-    if (held && (d < 0 || cycle < d) && !now_obs.commit_valid[0][0] && lead_open_reads() == 0)
+    if (held && !now_obs.commit_valid[0][0] && lead_open_reads() == 0)
       m.replay_idle++;
     else
       m.replay_idle = 0;
@@ -3605,6 +3627,7 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_LAST_FAULT_MODE: return m.last_fault_mode;
   case REF_N_MAX_LAG: return m.max_lag;
   case REF_N_HALT_MASKED_LINES: return m.halt_masked_lines;
+  case REF_N_NMI_EDGES: return m.nmi_edges;
   case REF_N_SB_USED: return sb_occupancy();
   case REF_N_SPLIT_READS: return m.sp.reads;
   case REF_N_SPLIT_READ_ANSWERS: return m.sp.read_answers;
