@@ -2545,8 +2545,11 @@ static void check_lead_fence(void) {
   int64_t pending_writes = m.store_records - m.sb_tail;
   int64_t free_entries = SB_ENTRIES - sb_occupancy();
   int64_t shim = m.lead_tail - m.lead_head;
-  int held_after_event = m.evt_record_cycle > 0 && m.cycle > m.evt_record_cycle &&
-                         m.cycle <= m.evt_hold_until;
+  /* The hold after a replayed S + 1 outlasts a replay that ends with that record */
+  int held_after_event = (m.evt_record_cycle > 0 && m.cycle > m.evt_record_cycle &&
+                          m.cycle <= m.evt_hold_until) ||
+                         (m.replay_hold_from > 0 && m.cycle > m.replay_hold_from &&
+                          m.cycle <= m.replay_hold_from + 5);
   if (held_after_event && !m.fence_en[0] && !m.resync_req && !m.replay && !m.safe)
     error(REF_CAT_PORT, "lead fence open %lld cycles after a record that logged an event",
           (long long)(m.cycle - m.evt_record_cycle));

@@ -310,6 +310,126 @@
     finish(1000);
   endtask
 
+  // REVIEW CASES OF THE CUT-OFF AT L = 8
+  // R1: a wake whose next record is not load-class, loads after it, and IRQ
+  // traps whose handlers start with loads. R2: two wakes in a row, the second
+  // followed by a load. R3: a run of five loads after a wake, read ahead by the
+  // lead. R4: wakes followed by side-effecting loads, replayed after a rollback.
+  typedef enum int unsigned {
+    REVIEW_R1,
+    REVIEW_R2,
+    REVIEW_R3,
+    REVIEW_R4
+  } review_case_e;
+
+  function automatic hlsc_tb_asm review_program(review_case_e kind, int unsigned turns);
+    hlsc_tb_asm image;
+    image = new();
+    emit_wake_prologue(image, 32'd1 << IRQ_CAUSE[0]);
+    image.li(S1, DEV_BASE);
+    for (int unsigned turn = 0; turn < turns; turn++) begin
+      case (kind)
+        REVIEW_R1: begin
+          image.wfi();
+          image.addi(A0, A0, 1);
+          emit_loads(image, 2, turn);
+          if (turn % 2 == 1) image.csrrsi(ZERO, CSR_MSTATUS, 5'(1 << MSTATUS_MIE_BIT));
+        end
+        REVIEW_R2: begin
+          image.wfi();
+          image.addi(A0, A0, 1);
+          image.wfi();
+          emit_loads(image, 2, turn);
+        end
+        REVIEW_R3: begin
+          image.wfi();
+          image.addi(A0, A0, 1);
+          emit_loads(image, 5, turn);
+        end
+        default: begin
+          image.wfi();
+          image.lw(A1, S1, int'(DEV_STATUS - DEV_BASE));
+        end
+      endcase
+      if (kind != REVIEW_R4) repeat (4) image.nop();
+    end
+    emit_wake_epilogue(image);
+    return image;
+  endfunction
+
+  // The trailing core is paced at the bound that Cut-off gives at S for the
+  // case (L - 2 for R1, L - 3 for R2), or runs as fast as the ports allow.
+  task automatic test_wake_review(review_case_e kind);
+    hlsc_tb_irq_knobs irq;
+    int unsigned      latency;
+    int unsigned      turns;
+    logic [SEQ_W-1:0] target;
+    longint unsigned  start_cycle;
+    latency = 8;
+    turns   = kind == REVIEW_R4 ? 40 : 24;
+    load_program(review_program(kind, turns));
+    hlsc_ref_expect_no_faults(kind != REVIEW_R4);
+    quiet_irq_lines();
+    irq = get_irq_knobs();
+    lead_core.knobs.full_rate();
+    lead_core.knobs.reads_max = kind == REVIEW_R3 ? 4 : 2;
+    fastest_trailing_core();
+    if (kind == REVIEW_R1) trail_core.pace_behind(lead_core, latency - 2);
+    if (kind == REVIEW_R2) trail_core.pace_behind(lead_core, latency - 3);
+    mem.ar_ready_pct     = 100;
+    mem.read_latency_min = 2;
+    mem.read_latency_max = 2;
+    start();
+    if (kind == REVIEW_R4) device_region();
+    resync(latency, MODE_ROLLBACK);
+    fork
+      watch_load_timing();
+    join_none
+    irq.lines           = 4'b0001;
+    irq.raise_per_mille = 1000;
+
+    // A compare fault in the middle of the loop, so that the replay runs through wakes
+    if (kind == REVIEW_R4) begin
+      start_cycle = tb_cycle;
+      while (model_count(N_EVENTS) < 4 && tb_cycle < start_cycle + 20000) cycles(1);
+      target = lead_core.last_seq() + SEQ_W'(2);
+      trail_core.corrupt_record_at(target, FLD_PC, 32'h0000_0010);
+      wait_rollbacks(1, 20000);
+    end
+
+    wait_lead_at_idle(40000);
+    drain(latency);
+    read_status();
+    check_all_verified(latency);
+    check_memory();
+    check_load_timing(latency);
+    expect_that(model_count(N_EVENTS) >= turns, $sformatf("%0d events logged for %0d turns",
+                                                          model_count(N_EVENTS), turns));
+    if (kind == REVIEW_R4) begin
+      logic [31:0] value;
+      expect_first_fault(FSRC_COMPARE);
+      expect_that(model_count(N_FAULTS) == 1 && model_count(N_ROLLBACKS) == 1 && !safe_state,
+                  $sformatf("%0d faults, %0d rollbacks, safe state %0b after one injected fault",
+                            model_count(N_FAULTS), model_count(N_ROLLBACKS), safe_state));
+      expect_that(model_count(N_RB_EVENTS) >= 1,
+                  $sformatf("%0d events in the log at the fault, the replay needs one",
+                            model_count(N_RB_EVENTS)));
+      for (int source = 0; source < NUM_FSRC; source++) begin
+        reg_read(REG_BUCKET_BASE + 12'(4 * source), value);
+        if (source != int'(FSRC_COMPARE))
+          expect_that(value == 0, $sformatf("fault counter %0d holds %0d", source, value));
+      end
+      notes.push_back($sformatf("fault at %04x, %0d events in the log at the fault", target,
+                                model_count(N_RB_EVENTS)));
+    end else begin
+      expect_clean_status();
+      expect_no_fault();
+    end
+    notes.push_back($sformatf("%0d events, largest lag %0d", model_count(N_EVENTS),
+                              model_count(N_MAX_LAG)));
+    finish(200);
+  endtask
+
   // A WOKEN LEAD KEEPS ITS LINES
   // The lead sleeps in a WFI whose next record is a load and wakes three
   // cycles after its wake condition shows. A two-cycle pulse on irq_in (or
@@ -439,6 +559,10 @@
       "test_wake_cutoff_random":
         fork test_wake_cutoff_random(latency, mode, $test$plusargs("PACED")); join
       "test_wake_pulse":         fork test_wake_pulse(kind, mode); join
+      "test_wake_review_r1":     fork test_wake_review(REVIEW_R1); join
+      "test_wake_review_r2":     fork test_wake_review(REVIEW_R2); join
+      "test_wake_review_r3":     fork test_wake_review(REVIEW_R3); join
+      "test_wake_review_r4":     fork test_wake_review(REVIEW_R4); join
       default:                   known = 1'b0;
     endcase
   endtask
