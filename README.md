@@ -202,9 +202,9 @@ reasoning, with its reason. The tests known to fail are marked `known-failing` i
   until the trailing core has retired it, and the lead is held for one cycle only, against
   Three-step delivery and Fences. With a trailing core as fast as the ports allow, the
   records after the load miss their cut-offs at latencies 8 to 12 (timing faults, then
-  rollbacks or the safe state). `test_wake_load_cutoff_l8` and every
-  `test_wake_cutoff_random_*` test fail for this reason, those at L = 16 on the fence and
-  line checks alone.
+  rollbacks or the safe state). `test_wake_load_cutoff_l8`, every
+  `test_wake_cutoff_random_*` test and `test_wake_review_r1` to `test_wake_review_r4` fail
+  for this reason, those at L = 16 on the fence and line checks alone.
 - A lead that sleeps in WFI does not keep a line that it has seen when `irq_in` falls again
   before the lead's next boundary, against the rule of Lead presentation. With a two-cycle
   pulse the lead logs a wake event in place of the IRQ, the trailing core traps where the
