@@ -420,6 +420,9 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
+  int lead_kept;             /* woken lead keeps its lines and NMI until its next boundary */
+  uint32_t lead_kept_irq;
+  int lead_kept_nmi;
   int dropped_hold;          /* an event dropped at a replay end that can still hold */
   uint16_t dropped_hold_seq; /* the trailing fence, at this number */
   int lead_nmi_active;       /* the lead is in its NMI handler, from its records */
@@ -529,6 +532,8 @@ static struct {
   int64_t mismatch_irq;
   int64_t halt_sb_full;
   int64_t evt_record_cycle;  /* port cycle of the last lead record that logged an event */
+  int64_t evt_hold_until;    /* last cycle of the lead fence's hold after that record */
+  int64_t replay_hold_from;  /* a replaying lead retired S + 1 on the logged path */
   int64_t halt_werr;
   int64_t slot1_only;
   int64_t wfi_nmi;
@@ -1306,6 +1311,7 @@ static void event_log(uint16_t seq, int kind, uint32_t lines, int nmi) {
   ev->nmi = nmi;
   ev->created = m.cycle;
   m.evt_record_cycle = m.cycle;
+  m.evt_hold_until = m.cycle + 5;
   ev->trail_u = -1;
   ev->trail_step1 = -1;
   ev->trail_r = -1;
@@ -1894,6 +1900,24 @@ static void halt_answer_reads(void) {
 }
 
 /* TRAILING READS */
+/* A trailing read accepted in step 2 is the read of S + 1, so step 3 starts in the next cycle */
+static int64_t delivery_cycle(const event_t *ev, int lead_side);
+
+static void trail_read_step3(void) {
+  if (!lockstep() || in_halt()) return;
+  for (int i = 0; i < m.evt_count; i++) {
+    event_t *ev = &m.evt[i];
+    int64_t d;
+    if (ev->trail_done) continue;
+    d = delivery_cycle(ev, 0);
+    if (d < 0 || m.cycle < d) return;
+    trace("trailing read in step 2 of the event at %04x", ev->seq);
+    ev->trail_done = 1;
+    m.events_delivered++;
+    return;
+  }
+}
+
 static void trail_read_accept(int id, uint32_t addr, int len, int size) {
   tread_t *t;
   int open = (int)(m.trd_tail - m.trd_head);
@@ -1907,6 +1931,7 @@ static void trail_read_accept(int id, uint32_t addr, int len, int size) {
   t->size = size;
   t->accepted = m.cycle;
   trace("trail AR %08x size %d", addr, size);
+  trail_read_step3();
   t->lq_no = -1;
   m.trd_tail++;
   m.trail_reads++;
@@ -1992,6 +2017,9 @@ static void trail_read_beat(int id, uint64_t data, int resp, int last) {
             (unsigned long long)data, resp);
   } else if (t->lq_no >= m.lq_head && t->lq_no < m.lq_tail) {
     lq_t *e = &m.lq[t->lq_no % LQ_RING];
+    if (t->beats == 0 && m.cycle < t->accepted + 3)
+      error(REF_CAT_READ, "trailing read of %08x answered %lld cycles after its handshake, 3 at "
+                          "the earliest", t->addr, (long long)(m.cycle - t->accepted));
     if (!e->filled) {
       error(REF_CAT_READ, "trailing read of %08x answered before the lead's data was known",
             t->addr);
@@ -2373,6 +2401,7 @@ static void replay_record(const rec_t *r) {
       return;
     }
     if (is_nmi) m.replay_nmi_repeat = 1;
+    m.replay_hold_from = m.cycle;
 
     /* The record that completes one event can be S of the next */
     ev = lead_replay_event();
@@ -2457,6 +2486,12 @@ static void check_lead_outputs(void) {
     uint16_t fence = 0;
     uint32_t lines = 0;
     int nmi = 0;
+    if (m.replay_hold_from > 0 && m.cycle > m.replay_hold_from &&
+        m.cycle <= m.replay_hold_from + 5 &&
+        (!m.fence_en[0] || m.fence_seq[0] != m.lead_last_now))
+      error(REF_CAT_PORT, "lead fence %d/%04x %lld cycles after the replaying lead retired an S + 1, "
+                          "expected held at %04x", m.fence_en[0], m.fence_seq[0],
+            (long long)(m.cycle - m.replay_hold_from), m.lead_last_now);
     if (ev) {
       delivery_expect(ev, 1, &fence, &lines, &nmi);
       if (!m.fence_en[0] || !seq_at_or_before(m.fence_seq[0], fence) ||
@@ -2470,10 +2505,16 @@ static void check_lead_outputs(void) {
     return;
   }
 
+  if ((m.lead_kept_irq & ~irq) != 0 || (m.lead_kept_nmi && !m.core_nmi[0]))
+    error(REF_CAT_IRQ, "lead lines %02x NMI %d dropped to %02x NMI %d after its WFI %04x and "
+                       "before the record after it", m.lead_kept_irq, m.lead_kept_nmi, irq,
+          m.core_nmi[0], m.lead_wfi_seq);
+
   /* Lines 3:0 follow irq_in through the synchronizer */
   for (int line = 0; line < 4; line++) {
     int value = (irq >> line) & 1;
     int seen = 0;
+    if ((m.lead_kept_irq >> line) & 1) continue;
     for (int k = 1; k <= 4; k++)
       if (((m.irq_in_hist[(m.cycle - k + HIST) % HIST] >> line) & 1) == (uint32_t)value) seen = 1;
     if (!seen && !(value == 0 && mask_possible()))
@@ -2486,7 +2527,7 @@ static void check_lead_outputs(void) {
     for (int k = 0; k <= 3; k++)
       if (((m.werr_hist[(m.cycle - k + HIST) % HIST] >> 2) & 1) == (uint32_t)value) seen = 1;
     if (((m.irq_status >> 2) & 1) == (uint32_t)value) seen = 1;
-    if (!seen && !(value == 0 && mask_possible()))
+    if (!seen && !(value == 0 && mask_possible()) && !((m.lead_kept_irq >> 4) & 1))
       error(REF_CAT_IRQ, "lead line 4 is %d, IRQ_STATUS.WERR disagrees", value);
   }
 
@@ -2504,9 +2545,14 @@ static void check_lead_fence(void) {
   int64_t pending_writes = m.store_records - m.sb_tail;
   int64_t free_entries = SB_ENTRIES - sb_occupancy();
   int64_t shim = m.lead_tail - m.lead_head;
-  int held_after_event = m.evt_record_cycle > 0 && m.cycle == m.evt_record_cycle + 1;
+  /* The hold after a replayed S + 1 outlasts a replay that ends with that record */
+  int held_after_event = (m.evt_record_cycle > 0 && m.cycle > m.evt_record_cycle &&
+                          m.cycle <= m.evt_hold_until) ||
+                         (m.replay_hold_from > 0 && m.cycle > m.replay_hold_from &&
+                          m.cycle <= m.replay_hold_from + 5);
   if (held_after_event && !m.fence_en[0] && !m.resync_req && !m.replay && !m.safe)
-    error(REF_CAT_PORT, "lead fence open in the cycle after a record that logged an event");
+    error(REF_CAT_PORT, "lead fence open %lld cycles after a record that logged an event",
+          (long long)(m.cycle - m.evt_record_cycle));
   if (!m.fence_en[0]) return;
   /* STATUS.REPLAY stays high for a cycle after the 64th cycle without progress, and in
      that cycle the lead fence can still stand at S + 1 of step 2 */
@@ -3284,6 +3330,10 @@ void hlsc_ref_end(int64_t cycle) {
       m.core_nmi[1] != m.prev_trail_nmi || m.core_irq[0] != m.lead_irq_hist[(cycle - 1 + HIST) % HIST])
     trace("nmi_in %d lead nmi %d irq %02x trail nmi %d irq %02x", m.nmi_in, m.core_nmi[0],
           m.core_irq[0], m.core_nmi[1], m.core_irq[1]);
+  /* Lines seen since the WFI, up to the cycle before, must not drop */
+  m.lead_kept = m.lead_wfi_valid && (m.lead_irq_or != 0 || m.lead_nmi_or);
+  m.lead_kept_irq = m.lead_kept ? m.lead_irq_hist[(cycle - 1 + HIST) % HIST] : 0;
+  m.lead_kept_nmi = m.lead_kept && m.prev_lead_nmi;
   m.prev_lead_nmi = m.core_nmi[0];
   m.prev_trail_nmi = m.core_nmi[1];
   if (m.nmi_in && !m.nmi_in_hist[(cycle - 1 + HIST) % HIST]) {

@@ -202,11 +202,10 @@ first.
   stimulus was timed for a lead held one cycle after an event record, and with the hold of
   five cycles the case they check (a trailing NMI beside a sleeping lead, an event log nearly
   full at the MRET) no longer occurs. They raise no fault and the run is otherwise correct.
-- The reference model in `dv/model` still follows the earlier delivery rules. It expects the
-  lead to be held for one cycle after an event record, and step 3 of a trailing delivery
-  only after record S + 1, so every top-level test that logs an event fails on its checks
-  (a lead fence closed without reason, a trailing fence one number ahead) although the
-  design raises no fault. These tests are not marked in `dv/tests.list`.
+- `test_wake_review_r4` hangs. A lead that has retired a WFI and had a side-effecting read
+  of the next record sent before a rollback halt sleeps at that WFI in the replay with its
+  lines masked, because no wake event was logged and the retained read keeps the replay
+  from ending.
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
   load-queue entry that no lead read fills. `unit_recovery_drain_fault` and the recovery
