@@ -274,7 +274,9 @@ halt writes are accepted, answered and dropped, so the store buffer cannot hold 
 Read side. Eight slots hold the accepted reads until their last R beat is taken. A read is
 accepted while a slot is free, while the open reads and the orphans together number fewer
 than 16, in lockstep while a load-queue entry is free, and for a new side-effecting read
-while a retained entry is free. No read is accepted while a resync drains. At acceptance a
+while a retained entry is free. No read is accepted while a resync drains, or while a W
+beat waits in the capture queue for its AW (``w_ahead`` from ``hlsc_lead_port_wr``), because
+that beat belongs to an older store that the merge cannot see yet. At acceptance a
 slot is marked send (to the interconnect), error (an illegal form, answered SLVERR here),
 replay (answered from a retained entry during a replay) or drop (accepted during any halt,
 answered OKAY with data 0 and never sent).
@@ -322,7 +324,8 @@ holds the port while a forwarded read is open or stored. Each read carries the h
 its handshake cycle, which fixes its route even if it leaves the stage during a halt. The
 open-read limit of the port equals that of the load queue, so in lockstep the queue always
 takes the read at once and the stage stays empty. Only in split mode, where the mux may
-give the master to a lead read, does a read wait here, and the two entries keep the
+give the master to a lead read or an older trailing write is still owed its response, does a
+read wait here, and the two entries keep the
 trailing core at one read a cycle across a single-cycle wait.
 
 Load queue. It holds 256 entries of ``hlsc_lq_entry_t`` (78 bits) in ``hlsc_ram_1r1w`` with
@@ -367,13 +370,15 @@ Trailing writes and split mode. Trailing writes are assembled by their own
 trailing reads and writes go to the mux on ``split_axi`` and illegal ones are answered here.
 Local answers and forwarded transfers are not mixed in flight (at most 8 forwarded reads,
 the port's limit, and 8 forwarded writes), so the answers of one ID stay in order. A
-trailing read is forwarded only when its handshake falls outside a halt. When discard
+trailing read is forwarded only when its handshake falls outside a halt, and a legal one
+waits in the stage while a trailing write is in the capture queues or owed a forwarded
+response (``pending``), because the interconnect may serve an AR ahead of an older AW. When discard
 rises, the complete writes in the capture queue (``done_count``) are counted, and these
 writes are still forwarded, so a write that completed before the safe state reaches the
 interconnect.
 
-For the resync drain the unit shows ``fwd_open`` while a trailing read is presented or a
-forwarded read lacks its last beat, and ``fwd_write_open`` while a trailing write is
+For the resync drain the unit shows ``fwd_open`` while a trailing read is presented, waits
+in the stage or, once forwarded, lacks its last beat, and ``fwd_write_open`` while a trailing write is
 presented, waits in the capture queues (``aw_count``, ``w_count``), is owed a forwarded
 response (``fwd_cnt_q``) or has a local answer waiting for BREADY. A write leaves the capture
 queues in the cycle it joins the forwarded count or the local answers, so

@@ -1017,7 +1017,11 @@ Lead reads
 A lead read is accepted while fewer than 8 lead reads are open (accepted and not yet
 answered), a load-queue entry is free and, for a side-effecting read, one of the 16
 retained-read entries is free. A side-effecting read that will be answered from a retained
-entry during a replay needs no new one. Responses return in request order with RID equal
+entry during a replay needs no new one. No lead read is accepted while a W beat accepted in
+an earlier cycle still waits for its AW. The store of that beat is older than the read, and
+only its AW lets it enter the store buffer, so the read waits at ARREADY for the AW. It can
+be accepted from the cycle after that AW handshake and is then merged with the store like
+any other. Responses return in request order with RID equal
 to ARID. RDATA carries the addressed 32-bit word in the lane selected by address bit 2 and
 zero in the other lane.
 
@@ -1102,9 +1106,13 @@ one in which ``safe_state`` rises.
   is accepted only after the last R beat of every forwarded read. An illegal read is
   accepted as any other, and its local answer follows the last R beat of every forwarded
   read before it. A local write response follows the responses of every forwarded write.
+- A legal trailing read goes to the master only once every trailing write that has an AW
+  or a W beat accepted is answered by the interconnect (its B handshake on the master), so
+  the read sees every older trailing store, one whose W came before its AW included.
 - The trailing AR follows the limit of 8 open reads as in lockstep. Up to two accepted
-  reads can also wait for the master, for example while lead reads take it, and ARREADY is
-  low while two wait. It is never low while no trailing read is open.
+  reads can also wait for the master, for example while lead reads take it or while they
+  wait for older trailing writes, and ARREADY is low while two wait. It is never low while
+  no trailing read is open.
 
 Faults
 ------
@@ -1746,6 +1754,8 @@ Where requests meet
    * - lead read against a held or released store to the same word
      - Merged. For each byte the youngest buffered store wins. A released store whose
        response has not returned still merges. An answered store is already in memory.
+   * - lead read presented while the W beat of an older store waits for its AW
+     - Not accepted until that AW is accepted. The read is then merged with the store.
    * - side-effecting read against an older side-effecting store
      - The read waits until that store has been verified, released and answered.
    * - two stores to one address

@@ -16,6 +16,7 @@ module hlsc_lead_port
 
   logic wr_idle;
   logic wr_clear;
+  logic w_ahead;
 
   hlsc_lead_port_wr u_wr (
       .clk     (clk),
@@ -25,7 +26,8 @@ module hlsc_lead_port
       .axi     (axi),
       .sbw     (sbw),
       .wr_idle (wr_idle),
-      .wr_clear(wr_clear)
+      .wr_clear(wr_clear),
+      .w_ahead (w_ahead)
   );
 
   hlsc_lead_port_rd u_rd (
@@ -38,7 +40,8 @@ module hlsc_lead_port
       .rd      (rd),
       .lq      (lq),
       .wr_idle (wr_idle),
-      .wr_clear(wr_clear)
+      .wr_clear(wr_clear),
+      .w_ahead (w_ahead)
   );
 
   // STATUS

@@ -11,7 +11,8 @@ module hlsc_lead_port_rd
           hlsc_rd_if.mst     rd,
           hlsc_lq_if.port    lq,
     input logic              wr_idle,
-    input logic              wr_clear
+    input logic              wr_clear,
+    input logic              w_ahead
 );
 
   localparam int unsigned SLOT_W = $clog2(RD_OUTST);
@@ -157,8 +158,9 @@ module hlsc_lead_port_rd
   assign room_ok = halted || (flight_free && (!lockstep || lq.room) && (!new_se || se_room));
 
   // No read is accepted during a resync drain. Reads presented during a halt are answered
-  // locally.
-  assign axi.arready = rst_n && !rcv.drain && slots_free && room_ok;
+  // locally. A W beat that came before its AW belongs to an older store that the merge
+  // cannot see yet, so the read waits for that AW.
+  assign axi.arready = rst_n && !rcv.drain && slots_free && room_ok && !w_ahead;
   assign ar_fire = axi.arvalid && axi.arready;
 
   always_comb begin

@@ -8,8 +8,9 @@ module hlsc_lead_port_wr
            hlsc_rcv_if.unit rcv,
            hlsc_axi_if.slv  axi,
            hlsc_sbw_if.port sbw,
-    output logic            wr_idle,  // no accepted write address is waiting
-    output logic            wr_clear  // every accepted write has entered the buffer by now
+    output logic            wr_idle,   // no accepted write address is waiting
+    output logic            wr_clear,  // every accepted write has entered the buffer by now
+    output logic            w_ahead    // an accepted W beat waits for its AW
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -29,13 +30,14 @@ module hlsc_lead_port_wr
   logic b_bypass;
   logic b_push;
 
+  logic [1:0] w_count;
+
   // The store buffer keeps no AW attributes, because released stores carry fixed ones. The
   // legality flag already covers length and size, and only the trailing side counts complete
-  // writes and waiting data beats.
+  // writes.
   // verilator lint_off UNUSEDSIGNAL
   hlsc_aw_t head_aw;
   logic [1:0] done_count;
-  logic [1:0] w_count;
   // verilator lint_on UNUSEDSIGNAL
 
   hlsc_wr_capture u_capture (
@@ -91,5 +93,10 @@ module hlsc_lead_port_wr
   // ORDER AGAINST READS
   assign wr_idle = (aw_count == '0);
   assign wr_clear = wr_idle || ((aw_count == 2'd1) && capture && !rcv.discard);
+
+  // With one address in, a second W beat belongs to the next write once the head is at its
+  // last beat.
+  assign w_ahead = ((aw_count == '0) && (w_count != '0)) ||
+      ((aw_count == 2'd1) && (w_count == 2'd2) && head_done);
 
 endmodule

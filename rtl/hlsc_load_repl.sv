@@ -113,6 +113,7 @@ module hlsc_load_repl
   logic [1:0] q_r_resp;
   logic q_r_last;
   logic q_busy;
+  logic write_pending;
 
   always_comb begin
     case (ar_head.size)
@@ -124,8 +125,10 @@ module hlsc_load_repl
     if (ar_head.len != '0) ar_legal = 1'b0;
   end
 
+  // A legal read leaves only once every trailing write taken before it has been answered
+  // by the interconnect, which may serve AR ahead of AW.
   assign split_local = !ar_legal || ar_head.halted;
-  assign pass_ar = split_mode && !split_local && !q_busy;
+  assign pass_ar = split_mode && !split_local && !q_busy && !write_pending;
   assign local_ar = lockstep || (split_local && (pass_cnt_q == '0));
   assign q_ar_valid = ar_valid && local_ar;
 
@@ -155,7 +158,7 @@ module hlsc_load_repl
   // A resync drain in split mode ends only once both are low
   logic write_open;
 
-  assign rcv.fwd_open = split_mode && (axi.arvalid || (pass_cnt_q != '0));
+  assign rcv.fwd_open = split_mode && (axi.arvalid || ar_held || (pass_cnt_q != '0));
   assign rcv.fwd_write_open = split_mode && write_open;
 
   always_ff @(posedge clk) begin
@@ -223,7 +226,8 @@ module hlsc_load_repl
       .discard   (rcv.discard),
       .axi       (axi),
       .split     (split),
-      .open      (write_open)
+      .open      (write_open),
+      .pending   (write_pending)
   );
 
 endmodule

@@ -8,7 +8,8 @@ module hlsc_load_repl_wr
     input  logic           discard,
            hlsc_axi_if.slv axi,
            hlsc_axi_if.mst split,
-    output logic           open         // a write presented, held or owed its response
+    output logic           open,        // a write presented, held or owed its response
+    output logic           pending      // a write taken here, not yet answered by the interconnect
 );
 
   localparam int unsigned FWD_MAX = 8;  // forwarded writes still owed a response
@@ -147,5 +148,7 @@ module hlsc_load_repl_wr
   // local answers, so the terms overlap and leave no gap up to its B handshake.
   assign open = axi.awvalid || axi.wvalid || (aw_count != '0) || (w_count != '0) ||
       b_fifo_valid || (fwd_cnt_q != '0);
+
+  assign pending = (aw_count != '0) || (w_count != '0) || (fwd_cnt_q != '0);
 
 endmodule

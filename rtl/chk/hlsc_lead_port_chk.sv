@@ -133,6 +133,22 @@ module hlsc_lead_port_chk
   a_b_okay :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bresp == RESP_OKAY);
 
+  // READS BEHIND EARLY W BEATS
+  // W beats taken less the beats that the taken addresses ask for. A positive count is a W
+  // beat still waiting for its AW, and no read may pass it.
+  logic signed [10:0] w_surplus_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_surplus_q <= '0;
+    else begin
+      w_surplus_q <= w_surplus_q + 11'(wvalid && wready) -
+          (aw_fire ? 11'(awlen) + 11'sd1 : 11'sd0);
+    end
+  end
+
+  a_ar_behind_w :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> w_surplus_q <= 0);
+
   // STORE BUFFER AND INTERCONNECT HANDSHAKES
   // A capture offered when the cores start to halt is withdrawn and dropped.
   a_sbw_hold :

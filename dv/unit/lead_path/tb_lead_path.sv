@@ -185,6 +185,8 @@ module tb_lead_path;
   bit send_check;
   int unsigned ic_reads[logic [31:0]];  // lead AR handshakes on the master
   bit ar_held;  // ARVALID high and not taken in the last cycle
+  int unsigned split_ar_at;  // last trailing AR handshake on the master
+  int unsigned split_b_at;  // last trailing B handshake on the master
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -213,7 +215,10 @@ module tb_lead_path;
           if (ic_reads.exists(m.addr)) ic_reads[m.addr]++;
           else ic_reads[m.addr] = 1;
         end
-        if (m.id[AXI_ID_W]) split_reads++;
+        if (m.id[AXI_ID_W]) begin
+          split_reads++;
+          split_ar_at = cycle;
+        end
         else if (send_check) begin
           if (send_due.size() == 0) check(0, $sformatf("lead read %h sent unexpectedly", m.addr));
           else begin
@@ -246,6 +251,7 @@ module tb_lead_path;
         mem_bid_q.push_back(mem_axi.awid);
       end
       if (mem_axi.wvalid && mem_axi.wready && mem_axi.wlast) mem_wlast++;
+      if (mem_axi.bvalid && mem_axi.bready && mem_axi.bid[AXI_ID_W]) split_b_at = cycle;
       if (mem_axi.bvalid && !mem_axi.bready) begin
         // hold
       end else if (mem_bid_q.size() != 0 && mem_wlast != 0) begin
@@ -543,6 +549,42 @@ module tb_lead_path;
     wait (lead_aw_taken > aw_ticket && lead_w_taken >= w_ticket);
   endtask
 
+  // Word writes whose W beats come before their AWs, and a read of the last word presented
+  // once the beats are taken. The read waits for the last AW and sees the last write.
+  task automatic lead_w_first(input logic [31:0] addr, input int unsigned writes,
+                              input int unsigned gap);
+    int unsigned ticket;
+    int unsigned w_ticket;
+    int unsigned aw_ticket;
+    logic [31:0] word;
+    while (lead_exp.size() != 0 || lead_ar_q.size() != 0) @(posedge clk);
+    for (int unsigned i = 0; i < writes; i++) begin
+      word = $urandom();
+      exp_capture++;
+      for (int b = 0; b < 4; b++) wr_byte[{addr[31:2], 2'(b)}] = word[8*b+:8];
+      lead_w_q.push_back('{{word, word}, 8'h0F << (4 * addr[2]), 1'b1});
+    end
+    lead_w_queued += writes;
+    w_ticket = lead_w_queued;
+    wait (lead_w_taken >= w_ticket);
+    ticket = lead_ar_queued;
+    fork
+      lead_read(addr);
+    join_none
+    for (int unsigned i = 0; i < writes; i++) begin
+      wait_cycles(gap);
+      check(lead_ar_taken == ticket, $sformatf(
+            "read %h accepted while %0d W beats wait for their AW", addr, writes - i));
+      aw_ticket = lead_aw_queued++;
+      lead_aw_q.push_back('{lead_id, addr, 3'd2, 8'd0});
+      lead_id = lead_id + 1;
+      wait (lead_aw_taken > aw_ticket);
+    end
+    check(lead_ar_taken == ticket, $sformatf("read %h accepted with its last AW", addr));
+    wait fork;
+    wait_lead_idle();
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) lead_axi.bready <= 1'b0;
     else begin
@@ -762,6 +804,30 @@ module tb_lead_path;
     wait (trail_aw_q.size() == 0 && trail_w_taken >= ticket);
   endtask
 
+  // A split-mode write whose W beat comes before its AW, and a read presented once the beat
+  // is taken. The read reaches the master only after the write's response.
+  task automatic trail_w_first(input logic [31:0] addr, input int unsigned gap);
+    int unsigned ticket;
+    int unsigned reads;
+    trail_w_q.push_back('{64'h1122_3344_5566_7788, 8'h0F << (4 * addr[2]), 1'b1});
+    trail_w_queued++;
+    ticket = trail_w_queued;
+    wait (trail_w_taken >= ticket);
+    reads = split_reads;
+    fork
+      trail_read(addr, 3'd2, 8'd0, -1, {pattern(addr | 32'h4), pattern(addr & ~32'h4)}, OKAY);
+    join_none
+    wait_cycles(gap);
+    trail_aw_q.push_back('{trail_id, addr, 3'd2, 8'd0});
+    trail_id = trail_id + 1;
+    wait fork;
+    wait_trail_answered();
+    check(split_reads == reads + 1, "read behind an early W beat forwarded");
+    check(split_ar_at > split_b_at, $sformatf(
+          "trailing read on the master in cycle %0d, write answered in %0d", split_ar_at,
+          split_b_at));
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) trail_axi.bready <= 1'b0;
     else begin
@@ -919,6 +985,7 @@ module tb_lead_path;
   int unsigned writes_before;
   int unsigned reads_before;
   int unsigned b_before;
+  int unsigned w_before;
   int first_entry;
   int unsigned faults_before;
   int unsigned answers_before;
@@ -1016,6 +1083,12 @@ module tb_lead_path;
     wait fork;
     lead_read(32'h0000_3000);
     wait_lead_idle();
+
+    // A read presented after the W beat of an older store and before its AW waits for the
+    // AW, so the merge sees the store. The same with W ahead by two writes.
+    lead_w_first(32'h0000_1004, 1, 5);
+    lead_w_first(32'h0000_100C, 1, 1);
+    lead_w_first(32'h0000_1010, 2, 3);
 
     // Random backpressure on the lead R channel with several reads in flight.
     lead_rready_random = 1;
@@ -1509,6 +1582,18 @@ module tb_lead_path;
     check(trail_w_taken == 11, $sformatf("%0d trailing W beats taken, expected 11", trail_w_taken));
     check(trail_b == 7, $sformatf("%0d trailing write responses, expected 7", trail_b));
 
+    // A trailing read behind a write whose W beat came first waits for the write's response.
+    trail_w_first(32'h0000_8030, 4);
+    mem_w_hold = 1;
+    fork
+      begin
+        wait_cycles(12);
+        mem_w_hold = 0;
+      end
+    join_none
+    trail_w_first(32'h0000_8034, 1);
+    wait fork;
+
     // Safe state in split mode. Transfers that reached the interconnect or completed on the
     // trailing port before discard rises go on to the interconnect, and later ones are
     // answered here after them.
@@ -1516,6 +1601,7 @@ module tb_lead_path;
     writes_before = split_writes;
     reads_before = split_reads;
     b_before = trail_b;
+    w_before = trail_w_taken;
     dev_lat = 40;
     mem_w_hold = 1;
     trail_read(DEV_BASE + 32'h80, 3'd2, 8'd0, -1, {
@@ -1524,8 +1610,9 @@ module tb_lead_path;
       for (int i = 0; i < 5; i++) trail_write(32'h0000_8100 + 32'(8 * i), 8'h0F);
     join_none
     wait_cycles(20);
-    check(trail_w_taken == 15, $sformatf(
-          "%0d trailing W beats taken with the interconnect stalled, expected 15", trail_w_taken));
+    check(trail_w_taken == w_before + 4, $sformatf(
+          "%0d trailing W beats taken with the interconnect stalled, expected 4",
+          trail_w_taken - w_before));
     check(trail_exp.size() == 1, "forwarded read still open");
     announce_halt();
     rcv.discard <= 1'b1;
