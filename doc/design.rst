@@ -173,8 +173,10 @@ Each pair is checked in this order:
    strobe, or that has an illegal form, is a lead-bus fault.
 
 A hold stops evaluation at that record. ``held_q`` keeps its due state, because the stamp
-window can pass while it waits. ``hold_count`` counts only cycles in which the store buffer
-has room, and reaching WR_TIMEOUT turns the hold into a lead-bus fault. Timing is judged
+window can pass while it waits. ``hold_count`` counts only evaluations in cycles in which the
+store buffer has room, the evaluation under way included, so a store in either slot whose
+write is still missing at its WR_TIMEOUT-th counted evaluation is a lead-bus fault in that
+cycle. Timing is judged
 from the stamps, so a record evaluated late behind a hold gets the verdict it would have
 had at its deadline. After the first fault ``stop_q`` blocks evaluation until the flush.
 

@@ -89,13 +89,11 @@ module hlsc_compare
   logic             held_q;  // the oldest lead record waits for its write
   logic [WTO_W-1:0] hold_count_q;
   logic             run;
-  logic             expired;
 
   // The fault manager's own safe flag stops the compare in the cycle safe_state rises, one
   // cycle before the sequencer's, so that no outcome takes effect after the safe state.
   assign run = rst_n && !stop_q && !rcv.busy && !rcv.safe_entered && !rcv.flush &&
       (cfg.cfg.mode != MODE_SPLIT);
-  assign expired = hold_count_q >= cfg.cfg.wr_timeout;
 
   // PER-POSITION CHECKS
   hlsc_rec_t [1:0] lead_rec;
@@ -136,6 +134,18 @@ module hlsc_compare
   assign write_valid[1] = write1_from0 ? wchk.valid[0] : wchk.valid[1];
   assign write_ok[1] = write1_from0 ? match10 : match11;
 
+  // WRITE TIME-OUT
+  // The evaluation under way is counted when the store buffer has room, so a store whose
+  // write is still missing at its WR_TIMEOUT-th counted evaluation is flagged in that cycle.
+  // Only the held record in slot 0 has earlier evaluations.
+  logic [1:0][WTO_W-1:0] hold_count;
+  logic [1:0] expired;
+
+  assign hold_count[0] = hold_count_q + WTO_W'(wchk.room && !(&hold_count_q));
+  assign hold_count[1] = WTO_W'(wchk.room);
+  assign expired[0] = hold_count[0] >= cfg.cfg.wr_timeout;
+  assign expired[1] = hold_count[1] >= cfg.cfg.wr_timeout;
+
   // FIRST PAIR
   logic ready0;
   logic timing_bad0;
@@ -149,8 +159,8 @@ module hlsc_compare
   assign ready0 = run && lead_head.valid[0] && due[0];
   assign timing_bad0 = !trail_head.valid[0] || !on_time[0];
   assign compare_bad0 = |diff[0];
-  assign wait0 = is_store[0] && !write_valid[0] && !expired;
-  assign bus_bad0 = is_store[0] && (write_valid[0] ? !write_ok[0] : expired);
+  assign wait0 = is_store[0] && !write_valid[0] && !expired[0];
+  assign bus_bad0 = is_store[0] && (write_valid[0] ? !write_ok[0] : expired[0]);
 
   assign pass0 = ready0 && !timing_bad0 && !compare_bad0 && !wait0 && !bus_bad0;
   assign hold0 = ready0 && !timing_bad0 && !compare_bad0 && wait0;
@@ -169,8 +179,8 @@ module hlsc_compare
   assign ready1 = pass0 && lead_head.valid[1] && due[1];
   assign timing_bad1 = !trail_head.valid[1] || !on_time[1];
   assign compare_bad1 = |diff[1];
-  assign wait1 = is_store[1] && !write_valid[1];
-  assign bus_bad1 = is_store[1] && write_valid[1] && !write_ok[1];
+  assign wait1 = is_store[1] && !write_valid[1] && !expired[1];
+  assign bus_bad1 = is_store[1] && (write_valid[1] ? !write_ok[1] : expired[1]);
 
   assign pass1 = ready1 && !timing_bad1 && !compare_bad1 && !wait1 && !bus_bad1;
   assign hold1 = ready1 && !timing_bad1 && !compare_bad1 && wait1;
@@ -222,11 +232,9 @@ module hlsc_compare
 
   always_comb begin
     if (hold1) begin
-      hold_count_d = WTO_W'(wchk.room);
-    end else if (hold0 && wchk.room && !(&hold_count_q)) begin
-      hold_count_d = hold_count_q + 1'b1;
+      hold_count_d = hold_count[1];
     end else if (hold0) begin
-      hold_count_d = hold_count_q;
+      hold_count_d = hold_count[0];
     end else begin
       hold_count_d = '0;
     end

@@ -289,6 +289,7 @@ package compare_tb_pkg;
                        input logic [TS_W-1:0] now);
       int                      writes_used;
       int                      hold_pos;
+      int unsigned             count;
       fault_src_e              src;
       bit                      failed;
       logic       [DIFF_W-1:0] mask;
@@ -325,13 +326,18 @@ package compare_tb_pkg;
                   failed = 1;
                   src    = FSRC_LEADBUS;
                 end
-              end else if (p == 0 && wait_count >= timeout) begin
-                failed    = 1;
-                src       = FSRC_LEADBUS;
-                timed_out = 1;
               end else begin
-                hold_pos = p;
-                break;
+                // The evaluation under way counts when the store buffer has room.
+                count = ((p == 0 && waiting) ? wait_count : 0) + int'(room);
+                if (count > 65535) count = 65535;
+                if (count >= timeout) begin
+                  failed    = 1;
+                  src       = FSRC_LEADBUS;
+                  timed_out = 1;
+                end else begin
+                  hold_pos = p;
+                  break;
+                end
               end
             end
           end
@@ -360,8 +366,7 @@ package compare_tb_pkg;
       end
 
       if (hold_pos < 0) wait_count = 0;
-      else if (hold_pos == 1) wait_count = 32'(room);
-      else if (room && wait_count < 65535) wait_count++;
+      else wait_count = count;
       waiting = hold_pos >= 0;
       if (flush) stopped = 0;
     endfunction
