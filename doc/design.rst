@@ -326,7 +326,7 @@ holds the port while a forwarded read is open or stored. Each read carries the h
 its handshake cycle, which fixes its route even if it leaves the stage during a halt. The
 open-read limit of the port equals that of the load queue, so in lockstep the queue always
 takes the read at once and the stage stays empty. Only in split mode, where the mux may
-give the master to a lead read or an older trailing write is still owed its response, does a
+give the master to a lead read or an older trailing write is not yet on the master, does a
 read wait here, and the two entries keep the
 trailing core at one read a cycle across a single-cycle wait.
 
@@ -373,8 +373,9 @@ trailing reads and writes go to the mux on ``split_axi`` and illegal ones are an
 Local answers and forwarded transfers are not mixed in flight (at most 8 forwarded reads,
 the port's limit, and 8 forwarded writes), so the answers of one ID stay in order. A
 trailing read is forwarded only when its handshake falls outside a halt, and a legal one
-waits in the stage while a trailing write is in the capture queues or owed a forwarded
-response (``pending``), because the interconnect may serve an AR ahead of an older AW. When discard
+waits in the stage while a trailing write is in the capture queues (``pending``), so it
+never overtakes a write whose W came before its AW. The mux then grants a trailing read
+only once every trailing write granted before it has its AW and last W beat on the master. When discard
 rises, the complete writes in the capture queue (``done_count``) are counted, and these
 writes are still forwarded, so a write that completed before the safe state reaches the
 interconnect.
@@ -398,7 +399,10 @@ or empties in that cycle, so the read is on the master in the next cycle and nev
 the skid register while a halt starts. This makes ``m_axi_arready`` the one interconnect
 ready with a path into a unit, the lead port. Lead reads and released writes carry ID 0 and
 fixed attributes. In split mode the trailing core's transfers compete with the lead's under
-alternating priority and carry ID bit 4.
+alternating priority and carry ID bit 4. Two counters follow the trailing writes granted and
+not yet through (AW handshake, last W handshake on the master), and no trailing read is
+granted while either is non-zero, so a trailing read never reaches the interconnect ahead
+of an older trailing write.
 
 A four-entry order queue holds each granted write address together with the lead's single
 data beat, so W beats follow AW order without a separate request from the store buffer. A

@@ -1106,12 +1106,14 @@ one in which ``safe_state`` rises.
   is accepted only after the last R beat of every forwarded read. An illegal read is
   accepted as any other, and its local answer follows the last R beat of every forwarded
   read before it. A local write response follows the responses of every forwarded write.
-- A legal trailing read goes to the master only once every trailing write that has an AW
-  or a W beat accepted is answered by the interconnect (its B handshake on the master), so
-  the read sees every older trailing store, one whose W came before its AW included.
+- A legal trailing read goes to the master only after every trailing write that has an AW
+  or a W beat accepted before it. Its AR handshake on the master follows the AW handshake
+  and the last W handshake of each such write on the master, one whose W came before its
+  AW included. Ordering the read after those writes is then up to the interconnect, as it
+  would be for the trailing core on its own.
 - The trailing AR follows the limit of 8 open reads as in lockstep. Up to two accepted
-  reads can also wait for the master, for example while lead reads take it or while they
-  wait for older trailing writes, and ARREADY is low while two wait. It is never low while
+  reads can also wait for the master, for example while lead reads take it or while older
+  trailing writes are not yet on it, and ARREADY is low while two wait. It is never low while
   no trailing read is open.
 
 Faults

@@ -33,6 +33,7 @@ module hlsc_axi_mux
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic                  last;
+    logic                  trail;
   } wdata_beat_t;
 
   typedef struct packed {
@@ -77,8 +78,12 @@ module hlsc_axi_mux
   addr_beat_t ar_in;
   addr_beat_t ar_out;
 
+  // A trailing read waits until every trailing write granted before it has its AW and last
+  // W beat on the master, so the interconnect never sees the read first.
+  logic trail_wr_ahead;
+
   assign ar_lead_req = rd.ar_valid;
-  assign ar_trail_req = split.arvalid && split_mode;
+  assign ar_trail_req = split.arvalid && split_mode && !trail_wr_ahead;
   assign ar_pick_trail = ar_trail_req && (!ar_lead_req || ar_prefer_trail_q);
 
   // A lead read is taken only when it goes straight to the output register, so it is on the
@@ -292,7 +297,8 @@ module hlsc_axi_mux
       w_in.data = order_head.data;
       w_in.strb = order_head.strb;
     end
-    w_in.last = w_last;
+    w_in.last  = w_last;
+    w_in.trail = w_from_trail;
   end
 
   always_ff @(posedge clk) begin
@@ -321,6 +327,24 @@ module hlsc_axi_mux
   assign mem.wdata  = w_out.data;
   assign mem.wstrb  = w_out.strb;
   assign mem.wlast  = w_out.last;
+
+  // TRAILING WRITES NOT YET ON THE MASTER
+  logic [3:0] trail_aw_wait_q;  // granted, AW not taken by the interconnect
+  logic [3:0] trail_w_wait_q;  // granted, last W beat not taken by the interconnect
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trail_aw_wait_q <= '0;
+      trail_w_wait_q  <= '0;
+    end else begin
+      trail_aw_wait_q <= trail_aw_wait_q + 4'(aw_grant_trail) -
+          4'(mem.awvalid && mem.awready && mem.awid[AXI_MID_W-1]);
+      trail_w_wait_q <= trail_w_wait_q + 4'(aw_grant_trail) -
+          4'(mem.wvalid && mem.wready && w_out.last && w_out.trail);
+    end
+  end
+
+  assign trail_wr_ahead = (trail_aw_wait_q != '0) || (trail_w_wait_q != '0);
 
   // WRITE RESPONSE
   // The store buffer takes a lead response in every cycle, so a register is enough on the

@@ -125,8 +125,8 @@ module hlsc_load_repl
     if (ar_head.len != '0) ar_legal = 1'b0;
   end
 
-  // A legal read leaves only once every trailing write taken before it has been answered
-  // by the interconnect, which may serve AR ahead of AW.
+  // A legal read leaves only once every trailing write taken before it has gone to the mux,
+  // so a write whose W came first is not overtaken while it waits for its AW.
   assign split_local = !ar_legal || ar_head.halted;
   assign pass_ar = split_mode && !split_local && !q_busy && !write_pending;
   assign local_ar = lockstep || (split_local && (pass_cnt_q == '0));

@@ -9,7 +9,7 @@ module hlsc_load_repl_wr
            hlsc_axi_if.slv axi,
            hlsc_axi_if.mst split,
     output logic           open,        // a write presented, held or owed its response
-    output logic           pending      // a write taken here, not yet answered by the interconnect
+    output logic           pending      // a write taken here has not yet gone to the mux
 );
 
   localparam int unsigned FWD_MAX = 8;  // forwarded writes still owed a response
@@ -149,6 +149,6 @@ module hlsc_load_repl_wr
   assign open = axi.awvalid || axi.wvalid || (aw_count != '0) || (w_count != '0) ||
       b_fifo_valid || (fwd_cnt_q != '0);
 
-  assign pending = (aw_count != '0) || (w_count != '0) || (fwd_cnt_q != '0);
+  assign pending = (aw_count != '0) || (w_count != '0);
 
 endmodule

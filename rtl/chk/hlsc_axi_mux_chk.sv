@@ -118,6 +118,7 @@ module hlsc_axi_mux_chk
   localparam logic [2:0] PROT_LEAD = 3'b001;
 
   logic split_mode;
+  logic trail_wr_left;  // a granted trailing write lacks its AW or last W on the master
   logic ar_trail_req;
   logic aw_trail_req;
   logic aw_fire;
@@ -127,7 +128,7 @@ module hlsc_axi_mux_chk
   logic r_fire;
 
   assign split_mode = (mode == MODE_SPLIT);
-  assign ar_trail_req = split_arvalid && split_mode;
+  assign ar_trail_req = split_arvalid && split_mode && !trail_wr_left;
   assign aw_trail_req = split_awvalid && split_mode;
   assign aw_fire = mem_awvalid && mem_awready;
   assign w_fire = mem_wvalid && mem_wready;
@@ -278,6 +279,16 @@ module hlsc_axi_mux_chk
 
   a_ar_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) mem_arvalid |-> ar_match);
+
+  // TRAILING READS BEHIND TRAILING WRITES
+  always_comb begin
+    trail_wr_left = 1'b0;
+    foreach (aw_expected[i]) if (aw_expected[i][$bits(addr_beat_t)-1]) trail_wr_left = 1'b1;
+    foreach (granted[i]) if (granted[i].trail) trail_wr_left = 1'b1;
+  end
+
+  a_trail_ar_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) split_arready |-> !trail_wr_left);
 
   // A lead read taken from the lead port is on the master in the next cycle as a new
   // transfer, so none waits here to go out after a halt has started.

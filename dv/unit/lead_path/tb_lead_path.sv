@@ -186,7 +186,8 @@ module tb_lead_path;
   int unsigned ic_reads[logic [31:0]];  // lead AR handshakes on the master
   bit ar_held;  // ARVALID high and not taken in the last cycle
   int unsigned split_ar_at;  // last trailing AR handshake on the master
-  int unsigned split_b_at;  // last trailing B handshake on the master
+  int unsigned split_aw_at;  // last trailing AW handshake on the master
+  int unsigned split_w_at;  // last trailing W handshake on the master
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,10 +249,13 @@ module tb_lead_path;
       if (mem_axi.awvalid && mem_axi.awready) begin
         check(mem_axi.awid[AXI_ID_W], "lead write on the interconnect");
         split_writes++;
+        split_aw_at = cycle;
         mem_bid_q.push_back(mem_axi.awid);
       end
-      if (mem_axi.wvalid && mem_axi.wready && mem_axi.wlast) mem_wlast++;
-      if (mem_axi.bvalid && mem_axi.bready && mem_axi.bid[AXI_ID_W]) split_b_at = cycle;
+      if (mem_axi.wvalid && mem_axi.wready && mem_axi.wlast) begin
+        mem_wlast++;
+        split_w_at = cycle;
+      end
       if (mem_axi.bvalid && !mem_axi.bready) begin
         // hold
       end else if (mem_bid_q.size() != 0 && mem_wlast != 0) begin
@@ -805,7 +809,7 @@ module tb_lead_path;
   endtask
 
   // A split-mode write whose W beat comes before its AW, and a read presented once the beat
-  // is taken. The read reaches the master only after the write's response.
+  // is taken. The read reaches the master only after the write's AW and W.
   task automatic trail_w_first(input logic [31:0] addr, input int unsigned gap);
     int unsigned ticket;
     int unsigned reads;
@@ -823,9 +827,9 @@ module tb_lead_path;
     wait fork;
     wait_trail_answered();
     check(split_reads == reads + 1, "read behind an early W beat forwarded");
-    check(split_ar_at > split_b_at, $sformatf(
-          "trailing read on the master in cycle %0d, write answered in %0d", split_ar_at,
-          split_b_at));
+    check(split_ar_at > split_aw_at && split_ar_at > split_w_at, $sformatf(
+          "trailing read on the master in cycle %0d, write AW in %0d and W in %0d", split_ar_at,
+          split_aw_at, split_w_at));
   endtask
 
   always @(posedge clk) begin
@@ -1582,7 +1586,8 @@ module tb_lead_path;
     check(trail_w_taken == 11, $sformatf("%0d trailing W beats taken, expected 11", trail_w_taken));
     check(trail_b == 7, $sformatf("%0d trailing write responses, expected 7", trail_b));
 
-    // A trailing read behind a write whose W beat came first waits for the write's response.
+    // A trailing read behind a write whose W beat came first waits until the write is on the
+    // master, also while the interconnect holds AWREADY and WREADY low.
     trail_w_first(32'h0000_8030, 4);
     mem_w_hold = 1;
     fork
