@@ -173,10 +173,14 @@ Each pair is checked in this order:
    strobe, or that has an illegal form, is a lead-bus fault.
 
 A hold stops evaluation at that record. ``held_q`` keeps its due state, because the stamp
-window can pass while it waits. ``hold_count`` counts only evaluations in cycles in which the
-store buffer has room, the evaluation under way included, so a store in either slot whose
-write is still missing at its WR_TIMEOUT-th counted evaluation is a lead-bus fault in that
-cycle. Timing is judged
+window can pass while it waits. The time-out count of a store starts from its age, the
+cycles since its first due cycle (``cut_q`` minus its stamp, capped at 7), so a store that
+waited behind an older hold starts with those cycles spent. Each evaluation that holds it
+then adds one when the store buffer has room, the evaluation under way included, and
+``hold_count`` carries the count of the held record in slot 0. A store in either slot whose
+write is still missing when the count reaches WR_TIMEOUT is a lead-bus fault in that
+cycle. Holds therefore never add up along a backlog, and with WR_TIMEOUT at most 6 every
+record is judged by D + 4. Timing is judged
 from the stamps, so a record evaluated late behind a hold gets the verdict it would have
 had at its deadline. After the first fault ``stop_q`` blocks evaluation until the flush.
 

@@ -195,9 +195,10 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        be flagged long after its deadline.
      - high, detection figure missed
      - The core contract bounds a conforming lead's write to four cycles after its store
-       retires, so no hold occurs at a legal latency. WR_TIMEOUT resets to 6, so a late lead
-       write becomes a lead-bus fault and a fault behind it still shows by D + 8.
-     - ``test_detect_latency``
+       retires, so no hold occurs at a legal latency. WR_TIMEOUT is limited to 1 to 6 and a
+       store's time-out counts from its deadline, so holds do not add up along a backlog
+       and every divergence, one behind a late lead write included, shows by D + 8.
+     - ``test_detect_latency``, ``unit_compare_s1`` (bound with holds)
      - passes
    * - DR-21
      - The lead takes NMI 1, a second NMI edge sets the latch while the handler runs, and a

@@ -610,8 +610,8 @@ Outcomes, checked in this order for each record:
        this record and resumes when the write arrives. This is not a fault.
    * - lead-bus fault
      - A lead store whose write differs from its record (address, strobe, or a byte under
-       the strobe), whose write had an illegal form, or whose write is still missing after
-       WR_TIMEOUT cycles in which the store buffer had a free entry.
+       the strobe), whose write had an illegal form, or whose write is still missing when
+       its time-out count reaches WR_TIMEOUT (see Detection below).
    * - verified
      - Otherwise. For a store, the write also matched.
 
@@ -624,26 +624,37 @@ Verification stops at the first fault. In a pair in which only slot 1 fails, the
 record is verified (its store is released and the shadow applies it) and the slot 1
 record is not.
 
-Detection. A fault is reported to the fault manager in cycle D, or in the cycle after the
-record is evaluated when a hold delayed it. The port-visible effect (``halt_req`` in
-rollback mode, ``safe_state`` in detect-only mode, IRQ_STATUS.FAULT) follows no later than
-cycle D + 3. The requirement is D + 8.
+Detection. A fault is reported to the fault manager in the cycle after the record is
+evaluated, which is cycle D unless a hold delayed the evaluation. The port-visible effect
+(``halt_req`` in rollback mode, ``safe_state`` in detect-only mode, IRQ_STATUS.FAULT)
+follows no later than three cycles after the report. The requirement is D + 8.
 
 A lead that follows the core contract presents a store's write at most four cycles after
 the store retires, and the lead fence keeps a free entry for it, so at every legal latency
 the write is in the store buffer before its record is evaluated and no hold occurs. A hold
-therefore means a late lead write, and it lasts at most WR_TIMEOUT cycles before it
-becomes a lead-bus fault. A record is first evaluated in cycle D - 1 when no older record
-is held. The count starts with that evaluation and takes every evaluation that still holds
-the record in a cycle in which the store buffer has a free entry. An evaluation sees a
-write from the second cycle after the write completes (the later of its AW handshake and
-its last W beat), because the store buffer captures the write in the next cycle and
-registers its check window. The fault is reported in the cycle after the WR_TIMEOUT-th
-counted evaluation, which is D + WR_TIMEOUT - 1 when the buffer has room throughout. A
-record behind a held store is evaluated when the hold ends.
-With the reset value of WR_TIMEOUT (6) a fault on such a record still shows at the ports
-by D + 8. A larger WR_TIMEOUT tolerates slower lead writes and delays detection behind a
-hold by the same amount.
+therefore means a late lead write. A record is first evaluated in cycle D - 1 when no older
+record is held, and records behind a held store are evaluated when the hold ends, at most
+two a cycle. An evaluation sees a write from the second cycle after the write completes
+(the later of its AW handshake and its last W beat), because the store buffer captures the
+write in the next cycle and registers its check window.
+
+The time-out count of a store runs from its deadline, not from its first evaluation. It
+takes every cycle from D - 1 up to the store's first evaluation, also when an older hold
+delayed that evaluation, and then every evaluation that holds the store in a cycle in which
+the store buffer has a free entry, the first evaluation included. A store whose write is
+still missing when the count reaches WR_TIMEOUT is a lead-bus fault, reported in the next
+cycle, which is D + WR_TIMEOUT - 1 when the buffer has room throughout.
+
+A store first evaluated late behind a hold therefore has no more time than one evaluated
+in D - 1, and the delays of successive holds do not add up. When the store buffer has room
+throughout, every record is evaluated by D + WR_TIMEOUT - 2, its fault is reported by
+D + WR_TIMEOUT - 1 and shows at the ports by D + WR_TIMEOUT + 2. WR_TIMEOUT is 1 to 6, so
+every divergence shows by D + 8, one behind a held store included. For example, with
+WR_TIMEOUT = 6 and two records a cycle, a store with D = 100 whose write is first seen in
+its evaluation in cycle 104 is verified then. A mismatching record behind it with D = 101
+is evaluated in 105, reported in 106 and shows at the ports by 109. A later store with
+D = 102 is first evaluated in 106 with a count of 6 already, so a missing write is flagged
+in that evaluation and shows at the ports by 110.
 
 Fences
 ------
@@ -1475,7 +1486,7 @@ PSLVERR is raised, with read data 0 and no effect, for:
      - WR_TIMEOUT
      - RW
      - 0x0000_0006
-     - [15:0] lead-write timeout in cycles with room, 1 to 16383
+     - [2:0] lead-write time-out, 1 to 6, counted from the deadline
    * - 0x01C
      - LAST_VSEQ
      - RO
@@ -1571,8 +1582,9 @@ Every other offset is unmapped, including 0x038, 0x03C, 0x054 to 0x07C, 0x09C, 0
 0x0DC to 0x0FC, 0x10C + 16i and 0x140 upwards.
 
 The statistics counters are 32 bits, saturate at 2^32 - 1 and are cleared only by reset.
-WR_TIMEOUT stops at 16383 so that a hold never spans half the range of the 16-bit
-timestamps.
+WR_TIMEOUT stops at 6 so that every divergence, one behind a held store included, shows at
+the ports no later than 8 cycles after its deadline (see Sequence numbers, timestamps and
+deadlines).
 Thresholds, leak periods, WR_TIMEOUT and regions take effect in the cycle after the write.
 A change of a region applies to accesses accepted from then on.
 

@@ -135,16 +135,26 @@ module hlsc_compare
   assign write_ok[1] = write1_from0 ? match10 : match11;
 
   // WRITE TIME-OUT
-  // The evaluation under way is counted when the store buffer has room, so a store whose
-  // write is still missing at its WR_TIMEOUT-th counted evaluation is flagged in that cycle.
-  // Only the held record in slot 0 has earlier evaluations.
+  // A store's count starts in its first due cycle. The cycles it waited behind an older hold
+  // count in full, so holds cannot add up along a backlog, and every evaluation from the
+  // first one on counts when the store buffer has room, the one under way included. A store
+  // whose write is still missing when the count reaches WR_TIMEOUT is flagged in that cycle.
+  logic [1:0][TS_W-1:0] age;  // cycles since the first due cycle
+  logic [1:0][WTO_W-1:0] count_before;
   logic [1:0][WTO_W-1:0] hold_count;
   logic [1:0] expired;
 
-  assign hold_count[0] = hold_count_q + WTO_W'(wchk.room && !(&hold_count_q));
-  assign hold_count[1] = WTO_W'(wchk.room);
-  assign expired[0] = hold_count[0] >= cfg.cfg.wr_timeout;
-  assign expired[1] = hold_count[1] >= cfg.cfg.wr_timeout;
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      age[i] = cut_q - lead_rec[i].ts;
+      count_before[i] = (age[i] > TS_W'({WTO_W{1'b1}})) ? '1 : age[i][WTO_W-1:0];
+    end
+    if (held_q) count_before[0] = hold_count_q;
+    for (int i = 0; i < 2; i++) begin
+      hold_count[i] = count_before[i] + WTO_W'(wchk.room && !(&count_before[i]));
+      expired[i] = hold_count[i] >= cfg.cfg.wr_timeout;
+    end
+  end
 
   // FIRST PAIR
   logic ready0;

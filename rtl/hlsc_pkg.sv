@@ -36,7 +36,7 @@ package hlsc_pkg;
   localparam int unsigned NUM_FSRC     = 7;                 // fault sources
   localparam int unsigned BUCKET_W     = 8;
   localparam int unsigned LEAK_W       = 16;
-  localparam int unsigned WTO_W        = 16;                // lead-write timeout
+  localparam int unsigned WTO_W        = 3;                 // lead-write timeout
   localparam int unsigned HALT_TIMEOUT = 64;                // cycles from halt request to halted
   localparam int unsigned SL_IDX_W     = 6;                 // state-load index
   localparam int unsigned STAT_W       = 32;

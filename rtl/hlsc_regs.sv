@@ -25,7 +25,7 @@ module hlsc_regs
 
   localparam logic [LAT_W-1:0]    LATENCY_RESET    = LAT_W'(64);
   localparam logic [WTO_W-1:0]    WR_TIMEOUT_RESET = WTO_W'(6);
-  localparam logic [WTO_W-1:0]    WR_TIMEOUT_MAX   = WTO_W'(16383);
+  localparam logic [WTO_W-1:0]    WR_TIMEOUT_MAX   = WTO_W'(6);
   localparam logic [BUCKET_W-1:0] THRESH_RESET     = BUCKET_W'(4);
   localparam logic [LEAK_W-1:0]   LEAK_RESET       = LEAK_W'(1024);
   localparam int unsigned         IRQ_BITS         = 5;

@@ -1074,11 +1074,7 @@ static int reg_write_error(uint32_t addr, uint32_t wdata, uint32_t strb) {
     if (wdata & ~0x1FFu) return -1;
     return value < 8 || value > 256;
   }
-  if (addr == R_WR_TIMEOUT) {
-    uint32_t value = wdata & 0xFFFFu;
-    if (wdata & ~0xFFFFu) return -1;
-    return value < 1 || value > 16383;
-  }
+  if (addr == R_WR_TIMEOUT) return wdata < 1 || wdata > 6;
   return 0;
 }
 

@@ -357,7 +357,7 @@
       reg_read(writable[i], original);
       apb.access(1'b1, writable[i], 32'hA5A5_5A5A, 4'h3, rdata, slverr);
       reg_read(writable[i], rdata);
-      reg_write(writable[i], writable[i] == REG_WR_TIMEOUT ? 32'h0000_3FFF : 32'hFFFF_FFFF);
+      reg_write(writable[i], writable[i] == REG_WR_TIMEOUT ? 32'h0000_0006 : 32'hFFFF_FFFF);
       reg_read(writable[i], rdata);
       reg_write(writable[i], writable[i] == REG_WR_TIMEOUT ? 32'h0000_0001 : 32'h0000_0000);
       reg_read(writable[i], rdata);
@@ -371,7 +371,8 @@
     apb.access(1'b1, REG_LATENCY, 32'd257, 4'hF, rdata, slverr);
     apb.access(1'b1, REG_LATENCY, 32'd0, 4'hF, rdata, slverr);
     apb.access(1'b1, REG_WR_TIMEOUT, 32'd0, 4'hF, rdata, slverr);
-    apb.access(1'b1, REG_WR_TIMEOUT, 32'd16384, 4'hF, rdata, slverr);
+    apb.access(1'b1, REG_WR_TIMEOUT, 32'd7, 4'hF, rdata, slverr);
+    apb.access(1'b1, REG_WR_TIMEOUT, 32'h0001_0006, 4'hF, rdata, slverr);
     apb.access(1'b1, REG_CTRL, 32'h2, 4'h7, rdata, slverr);
     reg_read(REG_CTRL, rdata);
     reg_read(REG_LATENCY, rdata);

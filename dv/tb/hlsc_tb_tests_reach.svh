@@ -386,13 +386,13 @@
     trail_core.knobs.full_rate();
     start();
     set_mode(MODE_DETECT);
-    reg_write(REG_WR_TIMEOUT, 32'd200);
+    reg_write(REG_WR_TIMEOUT, 32'd6);
     wait_records(400, 20000);
     mem.aw_ready_pct = 0;
     while (model_count(N_SB_USED) < 150 && model_count(N_LEAD_RECORDS) < 4000) cycles(1);
     expect_that(model_count(N_SB_USED) >= 150,
                 $sformatf("store buffer holds %0d entries", model_count(N_SB_USED)));
-    drop_write_until_fault(200);
+    drop_write_until_fault(6);
     mem.aw_ready_pct = 80;
     fault_run_end(FSRC_LEADBUS);
     finish(200);

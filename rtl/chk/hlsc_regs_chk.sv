@@ -45,7 +45,7 @@ module hlsc_regs_chk
 
   a_timeout_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_timeout != '0 && wr_timeout <= WTO_W'(16383));
+    wr_timeout != '0 && wr_timeout <= WTO_W'(6));
 
   // MODE CHANGES
   a_split_only_by_resync :

@@ -47,8 +47,9 @@
 #define HLSC_LATENCY_RESET       64u
 
 /* WR_TIMEOUT */
+#define HLSC_WR_TIMEOUT_MIN      1u
 #define HLSC_WR_TIMEOUT_RESET    6u
-#define HLSC_WR_TIMEOUT_MAX      16383u
+#define HLSC_WR_TIMEOUT_MAX      6u
 
 /* STATUS */
 #define HLSC_STATUS_MODE_MASK    0x3u

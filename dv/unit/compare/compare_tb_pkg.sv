@@ -208,6 +208,7 @@ package compare_tb_pkg;
   // Cycle model of the compare: given what the heads and the write check offer in a cycle, it
   // tells which records are taken and what appears on the verify and fault outputs next cycle.
   class compare_model;
+    localparam int unsigned COUNT_MAX = (1 << WTO_W) - 1;
     int unsigned latency;
     int unsigned timeout;
 
@@ -221,6 +222,8 @@ package compare_tb_pkg;
     bit [1:0] take;
     bit late[2];  // judged after its first due cycle
     bit timed_out;  // the lead-bus fault is a write timeout
+    bit new_hold;  // a record starts a hold
+    bit new_hold_late;  // and was first evaluated after its first due cycle
 
     // next cycle
     bit [1:0] verify_valid;
@@ -327,9 +330,13 @@ package compare_tb_pkg;
                   src    = FSRC_LEADBUS;
                 end
               end else begin
-                // The evaluation under way counts when the store buffer has room.
-                count = ((p == 0 && waiting) ? wait_count : 0) + int'(room);
-                if (count > 65535) count = 65535;
+                // The count starts in the first due cycle. Cycles before the first
+                // evaluation count in full, and each evaluation, this one included, counts
+                // when the store buffer has room.
+                if (p == 0 && waiting) count = wait_count;
+                else count = 32'(distance(now, lead[p].ts) - (int'(latency) - 1));
+                if (count > COUNT_MAX) count = COUNT_MAX;
+                if (room && count < COUNT_MAX) count++;
                 if (count >= timeout) begin
                   failed    = 1;
                   src       = FSRC_LEADBUS;
@@ -365,6 +372,8 @@ package compare_tb_pkg;
         end
       end
 
+      new_hold      = hold_pos >= 0 && !(hold_pos == 0 && waiting);
+      new_hold_late = new_hold && distance(now, lead[hold_pos].ts) > int'(latency) - 1;
       if (hold_pos < 0) wait_count = 0;
       else wait_count = count;
       waiting = hold_pos >= 0;

@@ -5,7 +5,8 @@ module tb_compare;
 
   localparam int unsigned SHIM_LIMIT = 512;
   localparam int unsigned LATENCIES[4] = '{8, 9, 64, 256};
-  localparam int unsigned TIMEOUTS[3] = '{3, 8, 40};
+  localparam int unsigned TIMEOUTS[3] = '{1, 3, 6};
+  localparam int unsigned ROOMLESS_HOLD = 34000;  // long hold with a full store buffer
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -71,7 +72,7 @@ module tb_compare;
   int unsigned late_write_rate;
   int unsigned trail_lag;
   int unsigned room_rate;
-  bit long_hold;  // first episode holds one store past the timestamp window
+  bit long_hold;  // first episode holds one store past the timestamp window, without room
   bit long_episode;
   longint write_stop_at;
 
@@ -95,7 +96,13 @@ module tb_compare;
   int n_episodes;
   int n_wrap_seq;
   int n_resets;
-  int unsigned max_wait;
+  int unsigned max_wait;  // longest hold in cycles
+  int unsigned hold_cycles;
+  longint last_blocked;  // last cycle without room or with the compare stopped from outside
+  longint episode_start;  // first cycle of the episode, with nothing left from before
+  bit clean;  // the episode runs with room and without stalls
+  int n_bound;  // records judged with room throughout since their first due cycle
+  int n_late_store_held;  // stores first evaluated late, behind a hold, and held again
 
   function automatic void fail(string what);
     errors++;
@@ -135,7 +142,9 @@ module tb_compare;
     late_trail_rate   = gen.chance(500) ? 0 : gen.range(1, 10);
     late_write_rate   = gen.range(0, 60);
     trail_lag         = gen.range(1, 32'(latency - 1));
-    room_rate         = gen.chance(300) ? 600 : 950;
+    clean             = gen.chance(300);
+    room_rate         = clean ? 1000 : gen.chance(300) ? 600 : 950;
+    episode_start     = cycle + 1;
     next_seq          = gen.chance(250) ? 16'hFFFF - 16'(gen.range(0, 40)) : 16'(gen.word());
     trail_stopped     = 0;
     write_stopped     = 0;
@@ -146,7 +155,7 @@ module tb_compare;
     write_stop_at     = -1;
     if (long_episode) begin
       latency          = 8;
-      timeout          = 40000;
+      timeout          = 6;
       rate_two         = 0;
       rate_one         = 20;
       store_rate       = 600;
@@ -289,6 +298,8 @@ module tb_compare;
     if (!$value$plusargs("cycles=%d", total_cycles)) total_cycles = 60000;
     long_hold = $test$plusargs("long_hold");
     max_wait = 0;
+    hold_cycles = 0;
+    last_blocked = 0;
     gen = new(seed);
     model = new();
     errors = 0;
@@ -305,7 +316,7 @@ module tb_compare;
     cfg_bus.cfg = '0;
     cfg_bus.cfg.mode = MODE_ROLLBACK;
     cfg_bus.cfg.latency = LAT_W'(64);
-    cfg_bus.cfg.wr_timeout = 16'd8;
+    cfg_bus.cfg.wr_timeout = WTO_W'(6);
     rcv_bus.busy = 1'b0;
     rcv_bus.safe = 1'b0;
     rcv_bus.safe_entered = 1'b0;
@@ -357,7 +368,7 @@ module tb_compare;
         PH_RUN: begin
           if (stall_left > 0) begin
             stall_left--;
-          end else if (!long_episode && gen.chance(3)) begin
+          end else if (!long_episode && !clean && gen.chance(3)) begin
             stall_left  = int'(gen.range(1, 6));
             stall_busy  = gen.chance(500);
             stall_safe  = !stall_busy && gen.chance(500);
@@ -405,6 +416,9 @@ module tb_compare;
         end
       end
       room = gen.chance(room_rate);
+      if (long_episode && cycle >= write_stop_at && cycle < write_stop_at + ROOMLESS_HOLD) begin
+        room = 0;
+      end
 
       // DRIVE
       cfg_bus.cfg.mode = split ? MODE_SPLIT : (gen.chance(500) ? MODE_DETECT : MODE_ROLLBACK);
@@ -537,8 +551,27 @@ module tb_compare;
 
       // MODEL DECISION FOR THIS CYCLE
       active = !busy && !safe && !flush && !split;
+      if (!room || !active) last_blocked = cycle;
       model.step(n_lead, lead_view, n_trail, trail_view, n_write, write_view, room, active, flush,
                  TS_W'(cycle - base));
+
+      // DETECTION BOUND
+      // With room and the compare running in every cycle of the episode, a record is judged
+      // no more than WR_TIMEOUT - 1 cycles after its first due cycle, behind any number of
+      // holds.
+      for (int p = 0; p < 2; p++) begin
+        if (model.lead_pop[p] && last_blocked < episode_start) begin
+          n_bound++;
+          if (cycle > lead_q[p].gen + latency - 1 + timeout - 1) begin
+            fail($sformatf("record %h judged %0d cycles after its first due cycle, WR_TIMEOUT %0d",
+                           lead_view[p].seq, cycle - (lead_q[p].gen + latency - 1), timeout));
+          end
+        end
+      end
+      if (model.new_hold) hold_cycles = 1;
+      else if (model.waiting) hold_cycles++;
+      else hold_cycles = 0;
+      if (model.new_hold && model.new_hold_late) n_late_store_held++;
       if (lead_head.pop !== model.lead_pop) begin
         fail($sformatf("lead pop %b, expected %b", lead_head.pop, model.lead_pop));
       end
@@ -574,7 +607,7 @@ module tb_compare;
         end
       end
       if (model.take == 2'b11) n_two_stores++;
-      if (model.wait_count > max_wait) max_wait = model.wait_count;
+      if (hold_cycles > max_wait) max_wait = hold_cycles;
 
       exp_verify_valid = model.verify_valid;
       exp_verify_rec   = model.verify_rec;
@@ -647,6 +680,8 @@ module tb_compare;
     $display("compare: resets in traffic %0d", n_resets);
     $display("compare: on the deadline %0d, latencies %p, sequence wraps %0d, longest hold %0d",
              n_on_deadline, n_latency, n_wrap_seq, max_wait);
+    $display("compare: judged within the bound %0d, stores held again behind a hold %0d", n_bound,
+             n_late_store_held);
 
     // A run that missed one of these cases proves little, so it fails.
     if (long_hold) begin
@@ -661,6 +696,8 @@ module tb_compare;
       if (n_edge_in_time == 0) fail("no trailing record exactly at D-1");
       if (n_edge_late == 0) fail("no trailing record exactly at D");
       if (n_held_verified == 0) fail("no store verified after a hold");
+      if (n_late_store_held == 0) fail("no store first evaluated late behind a hold and held");
+      if (n_bound == 0) fail("no record judged in an episode with room throughout");
       if (n_two_stores == 0) fail("no two stores verified together");
       if (n_shim_full == 0) fail("shim never full");
       if (n_wrap_seq == 0) fail("no sequence wrap");
