@@ -175,8 +175,14 @@ Each pair is checked in this order:
    strobe, or that has an illegal form, is a lead-bus fault.
 
 A hold stops evaluation at that record. ``held_q`` keeps its due state, because the stamp
-window can pass while it waits. ``hold_count`` counts only cycles in which the store buffer
-has room, and reaching WR_TIMEOUT turns the hold into a lead-bus fault. Timing is judged
+window can pass while it waits. The time-out count of a store starts from its age, the
+cycles since its first due cycle (``cut_q`` minus its stamp, capped at 7), so a store that
+waited behind an older hold starts with those cycles spent. Each evaluation that holds it
+then adds one when the store buffer has room, the evaluation under way included, and
+``hold_count`` carries the count of the held record in slot 0. A store in either slot whose
+write is still missing when the count reaches WR_TIMEOUT is a lead-bus fault in that
+cycle. Holds therefore never add up along a backlog, and with WR_TIMEOUT at most 6 every
+record is judged by D + 4. Timing is judged
 from the stamps, so a record evaluated late behind a hold gets the verdict it would have
 had at its deadline. After the first fault ``stop_q`` blocks evaluation until the flush.
 
@@ -277,7 +283,9 @@ halt writes are accepted, answered and dropped, so the store buffer cannot hold 
 Read side. Eight slots hold the accepted reads until their last R beat is taken. A read is
 accepted while a slot is free, while the open reads and the orphans together number fewer
 than 16, in lockstep while a load-queue entry is free, and for a new side-effecting read
-while a retained entry is free. No read is accepted while a resync drains. At acceptance a
+while a retained entry is free. No read is accepted while a resync drains, or while a W
+beat waits in the capture queue for its AW (``w_ahead`` from ``hlsc_lead_port_wr``), because
+that beat belongs to an older store that the merge cannot see yet. At acceptance a
 slot is marked send (to the interconnect), error (an illegal form, answered SLVERR here),
 replay (answered from a retained entry during a replay) or drop (accepted during any halt,
 answered OKAY with data 0 and never sent).
@@ -325,7 +333,8 @@ holds the port while a forwarded read is open or stored. Each read carries the h
 its handshake cycle, which fixes its route even if it leaves the stage during a halt. The
 open-read limit of the port equals that of the load queue, so in lockstep the queue always
 takes the read at once and the stage stays empty. Only in split mode, where the mux may
-give the master to a lead read, does a read wait here, and the two entries keep the
+give the master to a lead read or an older trailing write is not yet on the master, does a
+read wait here, and the two entries keep the
 trailing core at one read a cycle across a single-cycle wait.
 
 Load queue. It holds 256 entries of ``hlsc_lq_entry_t`` (78 bits) in ``hlsc_ram_1r1w`` with
@@ -370,13 +379,16 @@ Trailing writes and split mode. Trailing writes are assembled by their own
 trailing reads and writes go to the mux on ``split_axi`` and illegal ones are answered here.
 Local answers and forwarded transfers are not mixed in flight (at most 8 forwarded reads,
 the port's limit, and 8 forwarded writes), so the answers of one ID stay in order. A
-trailing read is forwarded only when its handshake falls outside a halt. When discard
+trailing read is forwarded only when its handshake falls outside a halt, and a legal one
+waits in the stage while a trailing write is in the capture queues (``pending``), so it
+never overtakes a write whose W came before its AW. The mux then grants a trailing read
+only once every trailing write granted before it has its AW and last W beat on the master. When discard
 rises, the complete writes in the capture queue (``done_count``) are counted, and these
 writes are still forwarded, so a write that completed before the safe state reaches the
 interconnect.
 
-For the resync drain the unit shows ``fwd_open`` while a trailing read is presented or a
-forwarded read lacks its last beat, and ``fwd_write_open`` while a trailing write is
+For the resync drain the unit shows ``fwd_open`` while a trailing read is presented, waits
+in the stage or, once forwarded, lacks its last beat, and ``fwd_write_open`` while a trailing write is
 presented, waits in the capture queues (``aw_count``, ``w_count``), is owed a forwarded
 response (``fwd_cnt_q``) or has a local answer waiting for BREADY. A write leaves the capture
 queues in the cycle it joins the forwarded count or the local answers, so
@@ -394,7 +406,10 @@ or empties in that cycle, so the read is on the master in the next cycle and nev
 the skid register while a halt starts. This makes ``m_axi_arready`` the one interconnect
 ready with a path into a unit, the lead port. Lead reads and released writes carry ID 0 and
 fixed attributes. In split mode the trailing core's transfers compete with the lead's under
-alternating priority and carry ID bit 4.
+alternating priority and carry ID bit 4. Two counters follow the trailing writes granted and
+not yet through (AW handshake, last W handshake on the master), and no trailing read is
+granted while either is non-zero, so a trailing read never reaches the interconnect ahead
+of an older trailing write.
 
 A four-entry order queue holds each granted write address together with the lead's single
 data beat, so W beats follow AW order without a separate request from the store buffer. A

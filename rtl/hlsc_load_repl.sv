@@ -115,6 +115,7 @@ module hlsc_load_repl
   logic [1:0] q_r_resp;
   logic q_r_last;
   logic q_busy;
+  logic write_pending;
 
   always_comb begin
     case (ar_head.size)
@@ -126,8 +127,10 @@ module hlsc_load_repl
     if (ar_head.len != '0) ar_legal = 1'b0;
   end
 
+  // A legal read leaves only once every trailing write taken before it has gone to the mux,
+  // so a write whose W came first is not overtaken while it waits for its AW.
   assign split_local = !ar_legal || ar_head.halted;
-  assign pass_ar = split_mode && !split_local && !q_busy;
+  assign pass_ar = split_mode && !split_local && !q_busy && !write_pending;
   assign local_ar = lockstep || (split_local && (pass_cnt_q == '0));
   assign q_ar_valid = ar_valid && local_ar;
 
@@ -157,7 +160,7 @@ module hlsc_load_repl
   // A resync drain in split mode ends only once both are low
   logic write_open;
 
-  assign rcv.fwd_open = split_mode && (axi.arvalid || (pass_cnt_q != '0));
+  assign rcv.fwd_open = split_mode && (axi.arvalid || ar_held || (pass_cnt_q != '0));
   assign rcv.fwd_write_open = split_mode && write_open;
 
   always_ff @(posedge clk) begin
@@ -225,7 +228,8 @@ module hlsc_load_repl
       .discard   (rcv.discard),
       .axi       (axi),
       .split     (split),
-      .open      (write_open)
+      .open      (write_open),
+      .pending   (write_pending)
   );
 
 endmodule
