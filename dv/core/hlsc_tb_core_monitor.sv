@@ -246,8 +246,11 @@ module hlsc_tb_core_monitor
     core_w  = !driver.out.own_w;
     core_r  = !driver.out.route_r;
 
-    if (core_ar && core_w && bus.m_arvalid && bus.m_awvalid)
-      tb_error($sformatf("%s: read and write addresses presented together", NAME));
+    // A read may wait beside the AW of an older write whose W beat is in
+    skip_dropped_writes();
+    if (core_ar && core_w && bus.m_arvalid && bus.m_awvalid &&
+        stores_retired != writes_done + write_beats.size())
+      tb_error($sformatf("%s: read presented beside a write whose W beat is not in", NAME));
 
     // A write goes out no earlier than the cycle after its store retires
     if (core_w && (bus.m_awvalid || bus.m_wvalid) && fresh_stores != 0 &&
@@ -299,10 +302,11 @@ module hlsc_tb_core_monitor
       end
     end
     if (core_ar && bus.m_arvalid && bus.m_arready) begin
+      // Every older store's W beat must be in at an earlier edge, its AW need not be
       skip_dropped_writes();
-      if (stores_retired != writes_done)
-        tb_error($sformatf("%s: read of %h issued with %0d older stores not yet written", NAME,
-                           bus.m_araddr, stores_retired - writes_done));
+      if (stores_retired != writes_done + write_beats.size())
+        tb_error($sformatf("%s: read of %h issued with %0d older W beats not yet accepted", NAME,
+                           bus.m_araddr, stores_retired - writes_done - write_beats.size()));
       if (reads.size() >= READS_LIMIT || reads.size() >= model.knobs.reads_max)
         tb_error($sformatf("%s: read of %h with %0d reads open", NAME, bus.m_araddr,
                            reads.size()));

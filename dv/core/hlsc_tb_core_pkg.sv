@@ -137,6 +137,11 @@ package hlsc_tb_core_pkg;
     int unsigned     bready_pct = 100;
     int unsigned     w_lag_pct = 0;                 // chance that W trails its AW
     int unsigned     aw_lag_pct = 0;                // chance that AW trails its W
+    bit              skew_channels = 1'b0;          // AW and W run apart, either up to two writes ahead
+    int unsigned     aw_after_w = 0;                // with skew_channels, AW waits this long after its W
+    int unsigned     skew_max = 0;                  // with skew_channels, random wait of either channel
+    bit              read_past_aw = 1'b0;           // with skew_channels, a load needs only the W beats in
+    int unsigned     write_delay = 1;               // cycles from a store's retirement to its write
     bit              hold_w = 1'b0;                 // present no new W beat until cleared
     bit              hold_write = 1'b0;             // start no new write until cleared
     bit              random_ids = 1'b1;
@@ -236,6 +241,19 @@ package hlsc_tb_core_pkg;
     local logic [AXI_DATA_W-1:0] write_data;
     local logic [AXI_ID_W-1:0] b_wait[$];
     local longint unsigned   write_errors;
+    local longint unsigned   store_ready[$];   // first cycle each store's write may go out
+    local int unsigned       write_delays[$];  // one-shot delays for the next stores retired
+    local logic [SEQ_W-1:0]  late_seqs[$];     // stores that took one of them
+
+    // Skewed write channels, counted from the head of the store queue
+    local logic [AXI_ID_W-1:0] store_ids[$];
+    local longint unsigned   w_accepted_at[$];
+    local int unsigned       aw_count;         // head stores whose AW is accepted
+    local int unsigned       w_count;          // head stores whose W is accepted
+    local bit                aw_shown;
+    local bit                w_shown_skew;
+    local int unsigned       aw_wait;
+    local int unsigned       w_wait;
 
     // Injected faults, and what they changed so that a checker can undo it
     local hlsc_tb_trace_fault_t trace_faults[$];
@@ -304,11 +322,14 @@ package hlsc_tb_core_pkg;
 
     // Writes started on the port and not yet answered
     function int unsigned unanswered_writes();
+      if (knobs.skew_channels) return b_wait.size() + int'(aw_count != 0 || w_count != 0);
       return b_wait.size() + int'(write_open);
     endfunction
 
     // Retired stores whose writes have not started
     function int unsigned unwritten_stores();
+      if (knobs.skew_channels)
+        return store_queue.size() - (aw_count > w_count ? aw_count : w_count);
       return store_queue.size() - int'(write_open);
     endfunction
 
@@ -408,6 +429,19 @@ package hlsc_tb_core_pkg;
       drops_armed++;
     endfunction
 
+    // The write of the next store to retire goes out this many cycles after its retirement
+    function void delay_next_store_write(int unsigned cycles);
+      write_delays.push_back(cycles);
+    endfunction
+
+    // Number of the oldest store that took a one-shot delay, once
+    function bit take_late_store(output logic [SEQ_W-1:0] seq);
+      seq = '0;
+      if (late_seqs.size() == 0) return 0;
+      seq = late_seqs.pop_front();
+      return 1;
+    endfunction
+
     // RECORD OF INJECTED FAULTS
     // Record number n is the n-th retired since reset, counted from 0.
     function bit true_record(longint unsigned number, output hlsc_tb_commit_t rec);
@@ -437,6 +471,7 @@ package hlsc_tb_core_pkg;
 
     // AW or W of the open write is accepted and the other is not
     function bit write_half_done();
+      if (knobs.skew_channels) return aw_count != w_count || aw_shown || w_shown_skew;
       return write_open && (aw_done != w_done);
     endfunction
 
@@ -490,6 +525,17 @@ package hlsc_tb_core_pkg;
       write_data   = '0;
       b_wait.delete();
       write_errors = 0;
+      store_ready.delete();
+      write_delays.delete();
+      late_seqs.delete();
+      store_ids.delete();
+      w_accepted_at.delete();
+      aw_count     = 0;
+      w_count      = 0;
+      aw_shown     = 1'b0;
+      w_shown_skew = 1'b0;
+      aw_wait      = 0;
+      w_wait       = 0;
       trace_faults.delete();
       write_corruption.delete();
       true_records.delete();
@@ -522,15 +568,42 @@ package hlsc_tb_core_pkg;
         if (open_reads() > reads_peak) reads_peak = open_reads();
       end
 
+      if (knobs.skew_channels) begin
+        sample_skewed_write(pins);
+        return;
+      end
       if (out.awvalid && pins.awready) aw_done = 1'b1;
       if (out.wvalid && pins.wready) w_done = 1'b1;
       if (write_open && aw_done && w_done) begin
         b_wait.push_back(write_id);
         void'(store_queue.pop_front());
         void'(store_cycles.pop_front());
+        void'(store_ready.pop_front());
         write_open = 1'b0;
         aw_done    = 1'b0;
         w_done     = 1'b0;
+      end
+    endfunction
+
+    // The cycle count already stands at the next cycle here
+    local function void sample_skewed_write(hlsc_tb_core_in_t pins);
+      if (out.awvalid && pins.awready) begin
+        aw_count++;
+        aw_shown = 1'b0;
+      end
+      if (out.wvalid && pins.wready) begin
+        w_accepted_at[w_count] = cycle - 1;
+        w_count++;
+        w_shown_skew = 1'b0;
+      end
+      while (aw_count != 0 && w_count != 0) begin
+        b_wait.push_back(store_ids.pop_front());
+        void'(store_queue.pop_front());
+        void'(store_cycles.pop_front());
+        void'(store_ready.pop_front());
+        void'(w_accepted_at.pop_front());
+        aw_count--;
+        w_count--;
       end
     endfunction
 
@@ -720,6 +793,8 @@ package hlsc_tb_core_pkg;
     endfunction
 
     local function bit write_held(hlsc_tb_core_in_t pins);
+      if (knobs.skew_channels)
+        return (aw_shown && !pins.awready) || (w_shown_skew && !pins.wready);
       return (write_open && out.awvalid && !aw_done && !pins.awready) ||
              (write_open && out.wvalid && !w_done && !pins.wready);
     endfunction
@@ -782,7 +857,10 @@ package hlsc_tb_core_pkg;
         return RET_WAIT;
 
       if (access.kind == ACC_LOAD) begin
-        if (store_queue.size() != 0) return write_held(pins) ? RET_PORT : RET_WAIT;
+        // The port rules let a load out once the last W beat of every older write is in
+        if (store_queue.size() != 0 &&
+            !(knobs.skew_channels && knobs.read_past_aw && w_count == store_queue.size()))
+          return write_held(pins) ? RET_PORT : RET_WAIT;
         start_read(access, iss.st.next_seq);
         return RET_WAIT;
       end
@@ -792,8 +870,19 @@ package hlsc_tb_core_pkg;
 
       rec = iss.execute('0, 1'b0);
       if (!rec.trap && rec.st_we) begin
+        int unsigned delay;
+        delay = knobs.write_delay == 0 ? 1 : knobs.write_delay;
+        if (write_delays.size() != 0) begin
+          delay = write_delays.pop_front();
+          late_seqs.push_back(rec.seq);
+        end
         store_queue.push_back(access);
         store_cycles.push_back(cycle);
+        store_ready.push_back(cycle + delay);
+        if (knobs.skew_channels) begin
+          store_ids.push_back(random_id());
+          w_accepted_at.push_back(0);
+        end
       end
       if (!rec.trap && rec.insn == INSN_WFI) begin
         sleeping  = 1'b1;
@@ -875,9 +964,14 @@ package hlsc_tb_core_pkg;
 
     local function void drive_write();
       hlsc_tb_access_t head;
-      // A write goes out from the cycle after its store retires, unless the knob holds it
+      if (knobs.skew_channels) begin
+        drive_skewed_write();
+        return;
+      end
+      // A write goes out from the cycle after its store retires, unless a knob holds it. A
+      // halt request ends a delay, because the core must write its stores out to halt.
       if (store_queue.size() == 0 ||
-          (!write_open && (store_cycles[0] >= cycle || knobs.hold_write))) begin
+          (!write_open && ((store_ready[0] > cycle && !halt_seen) || knobs.hold_write))) begin
         out.awvalid = 1'b0;
         out.wvalid  = 1'b0;
         return;
@@ -891,6 +985,7 @@ package hlsc_tb_core_pkg;
         dropped_access = head;
         void'(store_queue.pop_front());
         void'(store_cycles.pop_front());
+        void'(store_ready.pop_front());
         out.awvalid = 1'b0;
         out.wvalid  = 1'b0;
         return;
@@ -926,6 +1021,49 @@ package hlsc_tb_core_pkg;
         out.wvalid = 1'b0;
       end else out.wvalid = !w_done;
       if (out.wvalid) w_shown = 1'b1;
+    endfunction
+
+    // Each channel takes the stores in order, at most two writes ahead of the
+    // other. A valid already shown stays until it is accepted.
+    local function void drive_skewed_write();
+      hlsc_tb_access_t store;
+      if (drops_armed != 0 || write_corruption.size() != 0)
+        tb_error($sformatf("%s: dropped or corrupted writes need unskewed channels", name));
+
+      if (!aw_shown && aw_count < store_queue.size() && aw_count < w_count + 2 &&
+          (store_ready[aw_count] <= cycle || halt_seen) && !knobs.hold_write &&
+          (knobs.aw_after_w == 0 ||
+           (aw_count < w_count && w_accepted_at[aw_count] + knobs.aw_after_w <= cycle))) begin
+        if (aw_wait == 0 && knobs.skew_max != 0) aw_wait = rng.range(0, knobs.skew_max) + 1;
+        if (aw_wait > 1) aw_wait--;
+        else begin
+          aw_wait  = 0;
+          aw_shown = 1'b1;
+        end
+      end
+      if (!w_shown_skew && w_count < store_queue.size() && w_count < aw_count + 2 &&
+          (store_ready[w_count] <= cycle || halt_seen) && !knobs.hold_write && !knobs.hold_w) begin
+        if (w_wait == 0 && knobs.skew_max != 0) w_wait = rng.range(0, knobs.skew_max) + 1;
+        if (w_wait > 1) w_wait--;
+        else begin
+          w_wait       = 0;
+          w_shown_skew = 1'b1;
+        end
+      end
+
+      out.awvalid = aw_shown;
+      if (aw_shown) begin
+        store      = store_queue[aw_count];
+        out.awid   = store_ids[aw_count];
+        out.awaddr = store.addr;
+        out.awsize = {1'b0, store.size};
+      end
+      out.wvalid = w_shown_skew;
+      if (w_shown_skew) begin
+        store     = store_queue[w_count];
+        out.wdata = store.addr[2] ? {store.data, 32'd0} : {32'd0, store.data};
+        out.wstrb = store.addr[2] ? {store.strb, 4'd0} : {4'd0, store.strb};
+      end
     endfunction
   endclass
 

@@ -131,6 +131,7 @@ package hlsc_tb_gen_pkg;
     int unsigned functions = 3;                  // leaf functions to call
     logic [31:0] mie_mask = ALL_IRQ_MASK;
     bit          irq_enable = 1'b1;
+    int unsigned ram_span = 4096;                // bytes of RAM around s0 that loads and stores reach
 
     hlsc_tb_asm  prog;
     local hlsc_tb_rng rng;
@@ -300,7 +301,7 @@ package hlsc_tb_gen_pkg;
       int unsigned funct3;
       int          offset;
       funct3 = rng.pick('{1, 1, 3, 0, 1, 1});
-      offset = int'(rng.below(4096)) - 2048;
+      offset = int'(rng.below(ram_span)) - int'(ram_span / 2);
       offset = offset & ~((1 << funct3[1:0]) - 1);
       if (misaligned) begin
         funct3 = rng.chance(50) ? 1 : 2;
@@ -319,7 +320,7 @@ package hlsc_tb_gen_pkg;
         int unsigned funct3;
         int          offset;
         funct3 = rng.pick('{1, 1, 3, 0, 1, 1});
-        offset = int'(rng.below(4096)) - 2048;
+        offset = int'(rng.below(ram_span)) - int'(ram_span / 2);
         offset = offset & ~((1 << funct3[1:0]) - 1);
         prog.load_op(3'(funct3), RANDOM_REGS[(first + index) % $size(RANDOM_REGS)], S0, offset);
       end
@@ -329,7 +330,7 @@ package hlsc_tb_gen_pkg;
       int unsigned size;
       int          offset;
       size   = rng.pick('{1, 1, 3});
-      offset = int'(rng.below(4096)) - 2048;
+      offset = int'(rng.below(ram_span)) - int'(ram_span / 2);
       offset = offset & ~((1 << size) - 1);
       if (misaligned) begin
         size   = rng.chance(50) ? 1 : 2;

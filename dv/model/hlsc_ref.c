@@ -17,6 +17,7 @@
 #define NUM_SRC        7
 #define NUM_REGIONS    4
 #define HALT_TIMEOUT   64
+#define WR_TIMEOUT_MAX 6
 #define SL_LAST        41
 #define IRQ_LINES      5
 
@@ -136,6 +137,8 @@ typedef struct {
   int alt_known;      /* answer expected before the halt rose */
   uint64_t alt_data;
   int alt_resp;
+  int64_t merge_after; /* lead writes that must complete before its answer is known */
+  int merge_pending;   /* answered by the interconnect, older writes still missing their AW */
 } lread_t;
 
 /* LOAD QUEUE */
@@ -372,6 +375,7 @@ static struct {
   int s_aw_count;
   struct { uint64_t data; uint32_t strb; int last; int64_t cycle; } s_w[64];
   int s_w_count;
+  int64_t lead_writes;       /* lead writes completed */
   int64_t lead_b_due[64];    /* completion cycles of writes waiting for BVALID */
   int lead_b_id[64];
   int lead_b_count;
@@ -1074,11 +1078,7 @@ static int reg_write_error(uint32_t addr, uint32_t wdata, uint32_t strb) {
     if (wdata & ~0x1FFu) return -1;
     return value < 8 || value > 256;
   }
-  if (addr == R_WR_TIMEOUT) {
-    uint32_t value = wdata & 0xFFFFu;
-    if (wdata & ~0xFFFFu) return -1;
-    return value < 1 || value > 16383;
-  }
+  if (addr == R_WR_TIMEOUT) return wdata < 1 || wdata > WR_TIMEOUT_MAX;
   return 0;
 }
 
@@ -1497,6 +1497,29 @@ static int se_store_waiting(void) {
   return 0;
 }
 
+static void lq_fill(int64_t q, uint64_t data, int resp);
+
+/* A read answered while an older write still waited for its AW takes that write's
+   bytes on top when it completes, and its answer is known once the last of them has. */
+static void merge_late_write(int legal, uint32_t addr, uint32_t data, uint32_t strb) {
+  for (int64_t n = m.rd_head; n < m.rd_tail; n++) {
+    lread_t *r = &m.rd[n % RD_RING];
+    uint32_t word;
+    if (!r->merge_pending) continue;
+    word = (r->addr & 4u) ? (uint32_t)(r->data >> 32) : (uint32_t)r->data;
+    if (legal && !r->se && (addr & ~3u) == (r->addr & ~3u))
+      for (int lane = 0; lane < 4; lane++)
+        if (strb & (1u << lane)) word = (word & ~(0xFFu << (8 * lane))) | (data & (0xFFu << (8 * lane)));
+    r->data = (r->addr & 4u) ? (uint64_t)word << 32 : (uint64_t)word;
+    if (m.lead_writes < r->merge_after) continue;
+    r->merge_pending = 0;
+    if (r->local || r->known) continue;
+    r->known = 1;
+    r->known_at = m.cycle;
+    lq_fill(r->lq_no, r->data, r->resp);
+  }
+}
+
 static void lead_write_complete(int id, uint32_t addr, int len, int size, uint64_t wdata,
                                 uint32_t wstrb, int last) {
   store_t *st;
@@ -1507,7 +1530,11 @@ static void lead_write_complete(int id, uint32_t addr, int len, int size, uint64
     m.lead_b_due[m.lead_b_count] = m.cycle;
     m.lead_b_count++;
   }
-  if (halt_drops()) return;
+  m.lead_writes++;
+  if (halt_drops()) {
+    merge_late_write(0, addr, 0, 0);
+    return;
+  }
   if (m.sb_tail - m.sb_head >= SB_RING) {
     error(REF_CAT_PORT, "store buffer model overflow");
     return;
@@ -1531,6 +1558,7 @@ static void lead_write_complete(int id, uint32_t addr, int len, int size, uint64
     st->verified_at = m.cycle - 1;
   }
   m.sb_tail++;
+  merge_late_write(legal, addr, st->data, st->strb);
 }
 
 static void release_check_valid(void) {
@@ -1679,6 +1707,13 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
   r->se = r->legal && region_hit(addr);
   r->accepted = m.cycle;
   trace("lead AR %08x size %d se %d", addr, size, r->se);
+  /* Writes whose W beats went in at earlier edges are older than the read. A W beat
+     accepted in this cycle belongs to a younger store. */
+  r->merge_after = m.lead_writes + (m.s_aw_count == 0 ? m.s_w_count : 0);
+  if (m.s_aw_count == 0 && m.s_w_count > 0 && !in_halt())
+    error(REF_CAT_PORT, "lead read of %08x accepted while a W beat accepted in cycle %lld waits "
+                        "for its AW",
+          addr, (long long)m.s_w[0].cycle);
   r->lq_no = -1;
   r->retained_no = -1;
   r->first_valid = -1;
@@ -1833,6 +1868,12 @@ static void lead_read_response(int id, uint64_t data, int resp, int last) {
   r->real_resp = resp;
   if (r->se) retained_fill_from(number, answer, resp);
   if (r->local || r->known) return;
+  if (!(resp & 2) && m.lead_writes < r->merge_after) {
+    r->data = answer;
+    r->resp = resp;
+    r->merge_pending = 1;
+    return;
+  }
   r->known = 1;
   r->known_at = m.cycle;
   r->data = answer;
@@ -2075,6 +2116,10 @@ static void start_halt(void) {
     if (m.cycle < m.expect_halt.lo)
       error(REF_CAT_OUTCOME, "halt request rose before its fault could be known (cycle %lld)",
             (long long)m.expect_halt.lo);
+    if (m.cycle > m.expect_halt.hi)
+      error(REF_CAT_OUTCOME, "%s fault predicted for cycle %lld, halt request rose in %lld, after %lld",
+            SRC_NAME[m.expect_halt.src], (long long)m.expect_halt.lo, (long long)m.cycle,
+            (long long)m.expect_halt.hi);
     kind = HALT_ROLLBACK;
     if (m.expect_halt.reference > 0 && m.cycle - m.expect_halt.reference > m.detect_max)
       m.detect_max = m.cycle - m.expect_halt.reference;
@@ -3181,6 +3226,7 @@ static void lead_port_rules(void) {
      entries are reused in order, and one dropped while its response is still to come stays
      taken until then, so a side-effecting read may wait for it. */
   if (m.l_arvalid && !m.l_arready && !m.resync_req && !m.safe && open < RD_OPEN_MAX &&
+      !(m.s_aw_count == 0 && m.s_w_count > 0) &&
       (m.lq_tail - m.lq_head) < LQ_ENTRIES - 4 && lq_se_used() < SE_ENTRIES - 1 &&
       !(se_response_owed() && region_hit((uint32_t)now_obs.s_ar_shown[0].b)))
     error(REF_CAT_PORT, "lead read held with %d open and %lld load entries in use", open,

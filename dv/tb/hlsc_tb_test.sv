@@ -295,6 +295,7 @@ module hlsc_tb_test
 `include "hlsc_tb_tests_closure.svh"
 `include "hlsc_tb_tests_cores.svh"
 `include "hlsc_tb_tests_halt.svh"
+`include "hlsc_tb_tests_order.svh"
 
   initial begin
     rst_n = 1'b0;

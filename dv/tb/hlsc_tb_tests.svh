@@ -1253,6 +1253,7 @@
         if (!found) run_closure_test(name, found);
         if (!found) run_cores_test(name, found);
         if (!found) run_halt_test(name, found);
+        if (!found) run_order_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase

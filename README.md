@@ -180,10 +180,11 @@ the last RTL changes, which do not touch the protocol they model.
 
 The lockstep subsystem is at release 1.0. Every feature of its specification is built and
 tested at the top level against the reference model, every corner case that the
-requirements name is reached (the cover points of the test plan in `make coverage`), no
-test in `dv/tests.list` is known to fail, no data corruption or hang is known, and every
-unit is laid out clean at both corners. The known issues below are limits and weaknesses
-that no listed test fails on.
+requirements name is reached (the cover points of the test plan in `make coverage`), and
+every unit is laid out clean at both corners. The store-order, write-timeout and detection
+tests marked known-failing in `dv/tests.list` fail on this RTL, one of them on stale read
+data, and are listed with their reasons below. No other test is known to fail and no hang
+is known.
 
 The logic BIST is at release 1.0. Every feature of its plan is built and tested at the top
 level against its own reference model, every cover point of its test plan is hit, no test is
@@ -193,9 +194,28 @@ whole block is laid out clean at both corners. Its known issues are listed apart
 ## Known issues
 
 Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
-reasoning, with its reason. No test in `dv/tests.list` is known to fail.
+reasoning, with its reason. The tests that are known to fail are listed first.
 
 ### Lockstep subsystem
+
+- `test_order_w_before_aw_rollback`, `test_order_w_before_aw_detect`,
+  `test_order_skew_random_rollback` and `test_order_skew_random_detect` fail. A lead read
+  is accepted after an older store's W beat and before its AW, and it is answered without
+  that store's bytes. The trailing core gets the same stale word from the load queue, so no
+  compare fault flags it. The lead may send W up to two writes ahead of AW, so this is
+  silent data corruption.
+- `test_order_timeout_one_rollback`, `test_order_timeout_one_detect`,
+  `test_order_timeout_reset_rollback` and `test_order_timeout_reset_detect` fail. A lead
+  write timeout is reported one cycle after D + WR_TIMEOUT - 1, so `halt_req` rises in
+  D + WR_TIMEOUT + 2 (D + 8 at the reset value), `fault_irq` comes a cycle after the
+  detection rules allow, and a write that completes in D - 2 at WR_TIMEOUT = 1 (D + 3 at 6)
+  is verified instead of timing out.
+- `test_order_wr_timeout_reg` fails, because WR_TIMEOUT takes the words 7 to 16,383, with
+  which a hold delays detection past 8 cycles after the deadline.
+- `test_order_hold_detect_rollback` and `test_order_hold_detect_detect` fail. A store in the
+  backlog that an earlier hold left starts its timeout count only at its first evaluation,
+  so a divergence right behind it shows at the ports up to 12 cycles after its deadline at
+  the reset WR_TIMEOUT. Behind the held store itself the figure is 6 or 7.
 
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
@@ -239,9 +259,7 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   logs the event. The synchronizer's unit bench covers it.
 - A first access after reset in split mode cannot be tested, because reset returns the block
   to lockstep with rollback. The split-mode reset test makes its first access in that mode.
-- The reference model predicts the report cycle of a write timeout exactly, but a fault
-  shows at the ports within three cycles of its report, so a count that starts one cycle
-  late is not seen there. The model does not check when a resync that waited for a replay
+- The model does not check when a resync that waited for a replay
   holds the lead's reads, because the specification does not place the fall of
   STATUS.REPLAY against the end of the replay. It lets any side-effecting answer still due
   excuse a held device read, not only the entry the read waits for. It knows the cycle in
