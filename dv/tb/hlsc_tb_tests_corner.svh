@@ -499,11 +499,20 @@
     cycles(100);
     start_cycle = tb_cycle;
     kept_back = $test$plusargs("HOLD_W") ? 2 : 1;
+    // A load behind a kept store stops the trailing core, so an attempt that
+    // keeps too few is let go and tried again a little later
     if (!$test$plusargs("BUSY_LEAD")) begin
-      trail_core.knobs.hold_write = 1'b1;
-      while (!(trail_core.unwritten_stores() >= kept_back && trail_core.unanswered_writes() == 0 &&
-               trail_core.unanswered_reads() == 0) && tb_cycle < start_cycle + 5000)
-        cycles(1);
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        longint unsigned attempt_start;
+        trail_core.knobs.hold_write = 1'b1;
+        attempt_start = tb_cycle;
+        while (!(trail_core.unwritten_stores() >= kept_back && trail_core.unanswered_writes() == 0 &&
+                 trail_core.unanswered_reads() == 0) && tb_cycle < attempt_start + 1000)
+          cycles(1);
+        if (trail_core.unwritten_stores() >= kept_back) break;
+        trail_core.knobs.hold_write = 1'b0;
+        cycles(20 + 7 * attempt);
+      end
       expect_that(trail_core.unwritten_stores() >= kept_back,
                   $sformatf("%0d trailing stores kept back, %0d wanted",
                             trail_core.unwritten_stores(), kept_back));
