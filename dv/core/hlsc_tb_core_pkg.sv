@@ -962,16 +962,21 @@ package hlsc_tb_core_pkg;
       out.arsize  = {1'b0, last_read.size};
     endfunction
 
+    // A halt request ends a delay, but never lets a write out in its store's own cycle
+    local function bit write_waits(int unsigned index);
+      if (store_cycles[index] >= cycle) return 1;
+      return store_ready[index] > cycle && !halt_seen;
+    endfunction
+
     local function void drive_write();
       hlsc_tb_access_t head;
       if (knobs.skew_channels) begin
         drive_skewed_write();
         return;
       end
-      // A write goes out from the cycle after its store retires, unless a knob holds it. A
-      // halt request ends a delay, because the core must write its stores out to halt.
+      // A write goes out from the cycle after its store retires, unless a knob holds it
       if (store_queue.size() == 0 ||
-          (!write_open && ((store_ready[0] > cycle && !halt_seen) || knobs.hold_write))) begin
+          (!write_open && (write_waits(0) || knobs.hold_write))) begin
         out.awvalid = 1'b0;
         out.wvalid  = 1'b0;
         return;
@@ -1031,7 +1036,7 @@ package hlsc_tb_core_pkg;
         tb_error($sformatf("%s: dropped or corrupted writes need unskewed channels", name));
 
       if (!aw_shown && aw_count < store_queue.size() && aw_count < w_count + 2 &&
-          (store_ready[aw_count] <= cycle || halt_seen) && !knobs.hold_write &&
+          !write_waits(aw_count) && !knobs.hold_write &&
           (knobs.aw_after_w == 0 ||
            (aw_count < w_count && w_accepted_at[aw_count] + knobs.aw_after_w <= cycle))) begin
         if (aw_wait == 0 && knobs.skew_max != 0) aw_wait = rng.range(0, knobs.skew_max) + 1;
@@ -1042,7 +1047,7 @@ package hlsc_tb_core_pkg;
         end
       end
       if (!w_shown_skew && w_count < store_queue.size() && w_count < aw_count + 2 &&
-          (store_ready[w_count] <= cycle || halt_seen) && !knobs.hold_write && !knobs.hold_w) begin
+          !write_waits(w_count) && !knobs.hold_write && !knobs.hold_w) begin
         if (w_wait == 0 && knobs.skew_max != 0) w_wait = rng.range(0, knobs.skew_max) + 1;
         if (w_wait > 1) w_wait--;
         else begin
