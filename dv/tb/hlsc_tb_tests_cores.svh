@@ -357,7 +357,11 @@
     mem.read_latency_min = 600;
     mem.read_latency_max = 650;
     lead_core.delay_retirement(100);
-    while (trail_core.open_reads() < 2 && tb_cycle < start_cycle + 5000) cycles(1);
+    // Accepted trailing reads can wait for older trailing writes, so the wait is for
+    // reads forwarded on the master
+    while (model_count(N_SPLIT_READS) - model_count(N_SPLIT_READ_ANSWERS) < 2 &&
+           tb_cycle < start_cycle + 5000)
+      cycles(1);
     trail_core.knobs.ignore_halt = 1'b1;
     reg_write(REG_CTRL, 32'h10 | MODE_SPLIT);
     reads_at_request = model_count(N_SPLIT_READS) - model_count(N_SPLIT_READ_ANSWERS);
