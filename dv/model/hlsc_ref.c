@@ -1392,13 +1392,17 @@ static void evaluate(void) {
          write from the second cycle after it completes (capture, then check window) */
       if (l->store_no >= m.sb_tail || m.sb[l->store_no % SB_RING].entered >= m.cycle - 2) {
         m.last_hold_cycle = m.cycle;
-        if (l->hold_start < 0) l->hold_start = m.cycle;
+        /* The count runs from the deadline. Every cycle from D - 1 up to the first
+           evaluation counts, and from there every evaluation with room, the first one
+           included. The fault is reported in the cycle after the count reaches WR_TIMEOUT. */
+        if (l->hold_start < 0) {
+          l->hold_start = m.cycle;
+          l->room = m.cycle - l->deadline;
+        }
         if (l->room_at != m.cycle && m.room_free_hist[(m.cycle - 2 + HIST) % HIST]) {
           l->room++;
           l->room_at = m.cycle;
         }
-        /* The count starts in the first evaluation, and the fault is reported in the
-           cycle after the WR_TIMEOUT-th evaluation with room */
         if (l->room >= (int64_t)m.wr_timeout) {
           trace("write timeout at %04x, held from %lld", l->rec.seq, (long long)l->hold_start);
           record_fault(l, SRC_LEADBUS, 0, m.cycle, m.cycle);

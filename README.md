@@ -213,9 +213,10 @@ reasoning, with its reason. The tests that are known to fail are listed first.
 - `test_order_wr_timeout_reg` fails, because WR_TIMEOUT takes the words 7 to 16,383, with
   which a hold delays detection past 8 cycles after the deadline.
 - `test_order_hold_detect_rollback` and `test_order_hold_detect_detect` fail. A store in the
-  backlog that an earlier hold left starts its timeout count only at its first evaluation,
-  so a divergence right behind it shows at the ports up to 12 cycles after its deadline at
-  the reset WR_TIMEOUT. Behind the held store itself the figure is 6 or 7.
+  backlog that an earlier hold left starts its time-out count only at its first evaluation,
+  not at its deadline, so its late write is verified where it should time out, and a
+  divergence right behind it shows at the ports up to 12 cycles after its deadline at the
+  reset WR_TIMEOUT. Behind the held store itself the figure is 6 or 7.
 
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
