@@ -16,12 +16,11 @@
   // is accepted a chosen number of cycles before halt_req rises. The halt
   // follows the compare fault by a fixed number of cycles, which the test
   // learns from the first rounds. A read in the first cycle of the halt needs
-  // a presented read that the subsystem holds off, so the last two rounds drop
-  // a store's write, which holds verification until the write timeout, and
-  // fill the empty load queue with exactly its 256 entries before the read.
+  // a presented read that the subsystem holds off, so in the last two rounds
+  // the lead sends a store's W beat at once and its AW in the cycle before the
+  // rise, and the read behind the store waits at ARREADY for that AW.
   localparam int unsigned HALT_ROUNDS    = 24;
   localparam int unsigned HALT_PAD       = 24;
-  localparam int unsigned HALT_FILL      = 256;  // load-queue entries
   localparam int          HALT_RESULTS   = 16'h100;  // from s0
   localparam logic [31:0] HALT_CMD_VALUE = 32'hC0DE_0000;
 
@@ -67,8 +66,8 @@
       image.addi(T1, T1, -1);
       image.bnez(T1, $sformatf("fill_wait_%0d", fill));
       halt_pad(image, $sformatf("fill_pad_%0d", fill));
+      image.label($sformatf("fill_store_%0d", fill));
       image.sw(A1, S0, 4);
-      for (int load = 0; load < HALT_FILL; load++) image.lw(A3, S0, 8);
       halt_read(image, halt_round_kind(fill), HALT_RESULTS + 4 * int'(HALT_ROUNDS + fill));
     end
     emit_idle(image);
@@ -140,11 +139,17 @@
                               offset, seen));
   endtask
 
-  // A dropped write holds verification until the timeout, so the load queue
-  // fills and the last read waits at the port until the halt
-  task automatic halt_fill_round(int unsigned fill);
+  // The store's AW follows its W by L + 1 cycles, which puts it in the cycle
+  // before the rise of the rollback that the store's own compare fault starts.
+  // The pad is straight code, so the store's number is known ahead.
+  task automatic halt_fill_round(int unsigned fill, int unsigned latency);
+    logic [31:0] store_pc;
     wait_in_pad($sformatf("fill_pad_%0d", fill), 400000);
-    lead_core.drop_next_write();
+    store_pc = prog.addr_of($sformatf("fill_store_%0d", fill));
+    lead_core.knobs.aw_after_w = latency + 1;
+    trail_core.corrupt_record_at(lead_core.next_seq() +
+                                 SEQ_W'((store_pc - lead_core.state().pc) / 4),
+                                 FLD_PC, 32'h0000_0010);
     wait_rollbacks(model_count(N_ROLLBACKS) + 1, 40000);
   endtask
 
@@ -168,7 +173,6 @@
     reg_write(REG_REGION_BASE + 12'h0, DEV_FIFO);
     reg_write(REG_REGION_BASE + 12'h4, ~32'h3);
     reg_write(REG_REGION_BASE + 12'h8, 32'h1);
-    reg_write(REG_WR_TIMEOUT, 32'd4000);
     transient_faults();
     resync(latency, MODE_ROLLBACK);
 
@@ -194,9 +198,13 @@
       if (seen != offset && seen >= -5 && seen <= 2) decide += offset - seen;
     end
 
-    // A read held at the port into the first cycle of the halt
+    // A read held at the port into the first cycle of the halt. The skewed
+    // channels start in a pad, with no store waiting to be written.
+    wait_in_pad("fill_pad_0", 400000);
+    lead_core.knobs.skew_channels = 1'b1;
+    lead_core.knobs.read_past_aw  = 1'b1;
     for (int unsigned fill = 0; fill < 2; fill++) begin
-      halt_fill_round(fill);
+      halt_fill_round(fill, latency);
       faults++;
     end
 
