@@ -151,6 +151,12 @@
                                  SEQ_W'((store_pc - lead_core.state().pc) / 4),
                                  FLD_PC, 32'h0000_0010);
     wait_rollbacks(model_count(N_ROLLBACKS) + 1, 40000);
+
+    // Later stores go out whole again. A store held behind its AW would leave a
+    // backlog of records at two a cycle, and the next round's fault would come late.
+    lead_core.knobs.aw_after_w = 0;
+    notes.push_back($sformatf("fill round %0d: fault in %0d, halt_req rose in %0d", fill,
+                              model_count(N_RB_FAULT), model_count(N_RB_RISE)));
   endtask
 
   task automatic test_read_at_halt();

@@ -378,6 +378,8 @@
     join_none
     order_timeout_run(1, 100000, "missing write, WR_TIMEOUT 1");
     order_timeout_run(1, ORDER_LATENCY - 1, "write in D - 2, WR_TIMEOUT 1");
+    drain(ORDER_LATENCY);
+    check_memory();
     finish(500);
   endtask
 
@@ -401,6 +403,8 @@
     expect_that(order_first_effect() < 0, $sformatf("store %04x written in D + 2 was not verified",
                                                     seq));
     order_timeout_case(order_mode(), 6, ORDER_LATENCY + 4, "write in D + 3, reset value");
+    drain(ORDER_LATENCY);
+    check_memory();
     finish(500);
   endtask
 
@@ -437,6 +441,8 @@
     order_timeout_case(order_mode(), 1, 100000, "missing write after refused writes");
     if (order_mode() == MODE_ROLLBACK) wait_rollbacks(1, 5000);
     read_status();
+    drain(ORDER_LATENCY);
+    check_memory();
     finish(200);
   endtask
 
@@ -543,6 +549,8 @@
     $display("MEASURE detect_after_deadline_held_max %0d", worst);
     expect_that(worst <= 8, $sformatf("a divergence was flagged %0d cycles after its deadline",
                                       worst));
+    drain(ORDER_LATENCY);
+    check_memory();
     finish(500);
   endtask
 

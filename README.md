@@ -182,7 +182,7 @@ The lockstep subsystem is at release 1.0. Every feature of its specification is 
 tested at the top level against the reference model, every corner case that the
 requirements name is reached (the cover points of the test plan in `make coverage`), and
 every unit is laid out clean at both corners. The store-order, write-timeout and detection
-tests marked known-failing in `dv/tests.list` fail on this RTL, one of them on stale read
+tests marked known-failing in `dv/tests.list` fail on this RTL, some of them on stale read
 data, and are listed with their reasons below. No other test is known to fail and no hang
 is known.
 
@@ -210,6 +210,9 @@ reasoning, with its reason. The tests that are known to fail are listed first.
   D + WR_TIMEOUT + 2 (D + 8 at the reset value), `fault_irq` comes a cycle after the
   detection rules allow, and a write that completes in D - 2 at WR_TIMEOUT = 1 (D + 3 at 6)
   is verified instead of timing out.
+- `test_read_at_halt_l8` and `test_read_at_halt_l256` fail for the same reason. Their last
+  two rounds hold a read at the port into the first cycle of a rollback halt with a W beat
+  that waits for its AW, and this RTL accepts the read at once.
 - `test_order_wr_timeout_reg` fails, because WR_TIMEOUT takes the words 7 to 16,383, with
   which a hold delays detection past 8 cycles after the deadline.
 - `test_order_hold_detect_rollback` and `test_order_hold_detect_detect` fail. A store in the
