@@ -180,10 +180,11 @@ the last RTL changes, which do not touch the protocol they model.
 
 The lockstep subsystem is at release 1.0. Every feature of its specification is built and
 tested at the top level against the reference model, every corner case that the
-requirements name is reached (the cover points of the test plan in `make coverage`), no
-test in `dv/tests.list` is known to fail, no data corruption or hang is known, and every
-unit is laid out clean at both corners. The known issues below are limits and weaknesses
-that no listed test fails on.
+requirements name is reached (the cover points of the test plan in `make coverage`), and
+every unit is laid out clean at both corners. The store-order, write-timeout and detection
+tests marked known-failing in `dv/tests.list` fail on this RTL, some of them on stale read
+data, and are listed with their reasons below. No other test is known to fail and no hang
+is known.
 
 The logic BIST is at release 1.0. Every feature of its plan is built and tested at the top
 level against its own reference model, every cover point of its test plan is hit, no test is
@@ -252,9 +253,7 @@ first.
   logs the event. The synchronizer's unit bench covers it.
 - A first access after reset in split mode cannot be tested, because reset returns the block
   to lockstep with rollback. The split-mode reset test makes its first access in that mode.
-- The reference model predicts the report cycle of a write timeout exactly, but a fault
-  shows at the ports within three cycles of its report, so a count that starts one cycle
-  late is not seen there. The model does not check when a resync that waited for a replay
+- The model does not check when a resync that waited for a replay
   holds the lead's reads, because the specification does not place the fall of
   STATUS.REPLAY against the end of the replay. It lets any side-effecting answer still due
   excuse a held device read, not only the entry the read waits for. It knows the cycle in
