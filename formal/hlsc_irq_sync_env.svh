@@ -29,8 +29,12 @@
 
   assign ctl.werr_line = werr_line;
 
+  // The lead is held for one cycle after an event record instead of five, so that the
+  // covers reach several events within their depth. The length of the hold is checked in
+  // simulation, and the trailing delivery does not depend on it.
   hlsc_irq_sync #(
-      .EVT_DEPTH(DEPTH)
+      .EVT_DEPTH (DEPTH),
+      .EVENT_HOLD(0)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -4,8 +4,9 @@ module hlsc_irq_sync
 #(
     // Named as the package sizes they replace
     /* verilator lint_off VARHIDDEN */
-    parameter int unsigned EVT_DEPTH = hlsc_pkg::EVT_DEPTH  // log entries, a power of two
+    parameter int unsigned EVT_DEPTH = hlsc_pkg::EVT_DEPTH,  // log entries, a power of two
     /* verilator lint_on VARHIDDEN */
+    parameter int unsigned EVENT_HOLD = 4  // lead cycles held after the first, per event record
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -33,8 +34,7 @@ module hlsc_irq_sync
   localparam int unsigned PTR_W = EVT_PTR_W + 1;  // wrap bit on top
   localparam int unsigned NMI_CNT_W = 2;
   localparam int unsigned NMI_CNT_MAX = (1 << NMI_CNT_W) - 1;
-  localparam int unsigned EVENT_HOLD = 4;  // lead cycles held after the first, after an event record
-  localparam int unsigned EVENT_HOLD_W = 3;
+  localparam int unsigned EVENT_HOLD_W = $clog2(EVENT_HOLD + 2);
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [NMI_CNT_W-1:0] nmi_cnt_t;
@@ -393,19 +393,18 @@ module hlsc_irq_sync
   assign full_hold = !replay_masked && evt.nearly_full && wake_window;
 
   // EVENT HOLD
-  // The trailing core takes up to five cycles for an event, when S + 1 is load-class (its
-  // read in step 2, the answer three cycles later), and admits nothing after S + 1 before
-  // step 3. The lead is therefore held for five cycles after every record that logs an event,
-  // and a replaying lead after every record S + 1 it retires on the logged path, the first
-  // cycle from the record on the port and four from the count. The count does not hold a
-  // lead between the end of the log's replay and the end of STATUS.REPLAY.
+  // The trailing core takes up to five cycles for an event (a load-class S + 1 is read in
+  // step 2 and answered three cycles later), so the lead is held for five cycles after every
+  // record that logs an event, and in a replay after every S + 1 on the logged path. The
+  // count does not hold a lead between the end of the logged path and the end of the replay.
   logic [EVENT_HOLD_W-1:0] event_hold_next;
   logic                    event_start;
   logic                    replay_step;
   logic                    hold_kept;
 
   assign replay_step = evt.walk_replay && lead_advance && !lead_leaving;
-  assign event_start = lockstep && ((!replay_masked && port_evt != '0) || (!halting && replay_step));
+  assign event_start = lockstep &&
+      ((!replay_masked && port_evt != '0) || (!halting && replay_step));
   assign hold_kept = lockstep && !halting && (evt.walk_replay || !(rcv.replay && !rcv.replay_end));
   assign event_hold = event_start || (hold_kept && event_hold_q != '0);
 

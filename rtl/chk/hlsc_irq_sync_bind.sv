@@ -1,7 +1,8 @@
 // Checker binding for the interrupt synchronizer.
 bind hlsc_irq_sync hlsc_irq_sync_chk #(
-    .EVT_DEPTH(EVT_DEPTH),
-    .PTR_W    (PTR_W)
+    .EVT_DEPTH (EVT_DEPTH),
+    .PTR_W     (PTR_W),
+    .EVENT_HOLD(EVENT_HOLD)
 ) u_irq_sync_chk (
     .clk              (clk),
     .rst_n            (rst_n),

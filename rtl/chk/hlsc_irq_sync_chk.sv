@@ -6,7 +6,8 @@ module hlsc_irq_sync_chk
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned EVT_DEPTH = hlsc_pkg::EVT_DEPTH,
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned PTR_W     = $clog2(EVT_DEPTH) + 1
+    parameter int unsigned PTR_W     = $clog2(EVT_DEPTH) + 1,
+    parameter int unsigned EVENT_HOLD = 4
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -315,17 +316,25 @@ module hlsc_irq_sync_chk
       lockstep && !halting && !replay && !replay_q && port_event |->
       evt_hold && evt_seq == lead_peek);
 
-  // ... and for the four cycles after, when no reset edge falls in between
-  logic event_rec;
+  // ... and in the EVENT_HOLD cycles after, when no reset edge falls in between
+  localparam int unsigned RUN_W = $clog2(EVENT_HOLD + 2);
+
+  logic             event_rec;
+  logic [RUN_W-1:0] run_q;  // cycles since reset, saturating
 
   assign event_rec = lockstep && !halting && !replay && !replay_q && port_event;
 
-  a_event_hold_lasts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lockstep && !halting && !replay && !replay_q &&
-      $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3) && $past(rst_n, 4) &&
-      ($past(event_rec, 1) || $past(event_rec, 2) || $past(event_rec, 3) || $past(event_rec, 4))
-      |-> evt_hold && evt_seq == lead_peek);
+  always_ff @(posedge clk) begin
+    if (!rst_n) run_q <= '0;
+    else if (run_q != '1) run_q <= run_q + 1'b1;
+  end
+
+  for (genvar k = 1; k <= EVENT_HOLD; k++) begin : g_hold
+    a_event_hold_lasts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        run_q >= RUN_W'(k) && lockstep && !halting && !replay && !replay_q &&
+        $past(event_rec, k) |-> evt_hold && evt_seq == lead_peek);
+  end
 
   a_evt_hold_at_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

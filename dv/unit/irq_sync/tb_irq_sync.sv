@@ -1567,9 +1567,12 @@ module tb_irq_sync;
       if (late_events == 0) fail("no record followed S or S + 1 at its cut-off");
     end
     if (reads) begin
-      $display("%0d trailing reads, %0d ended a step (%0d at a wake within L - 6), %0d past an open S + 1",
-               reads_accepted, read_steps, wake_reads, reads_ahead);
-      if (read_steps == 0 || reads_ahead == 0) fail("no read ended a step and passed an open S + 1");
+      $display("%0d trailing reads, %0d ended a step (%0d at a wake within L - 6)", reads_accepted,
+               read_steps, wake_reads);
+      $display("%0d reads past an open S + 1", reads_ahead);
+      if (read_steps == 0 || reads_ahead == 0) begin
+        fail("no read ended a step and passed an open S + 1");
+      end
       // A paced trailing core also keeps within L - 6 cycles at some wake events
       if (trail_lag >= 0 && wake_reads == 0) fail("no read of S + 1 at a wake within L - 6");
     end
