@@ -129,10 +129,12 @@
   // while the trailing core sleeps, and the trailing core takes it while the
   // lead sleeps in the second. The next NMI wakes both from the second. A halt
   // ends a sleep, so the program waits out the resync before its first WFI.
-  // The lead is held for a cycle after its NMI trap record, so it sleeps again
-  // three cycles after the trap at the earliest, and the trailing core takes the
-  // NMI two cycles after it at the earliest. The trailing core therefore wakes
-  // two cycles after its NMI shows, which still meets its cut-off at L = 8.
+  // The lead retires its NMI trap record alone in cycle e, because a record
+  // beside it would be due from the trailing core by e + 6. The lead is then
+  // held for five cycles, retires the MRET and the second WFI in e + 6 and
+  // sleeps from e + 7. The trailing core sees the NMI from e + 2 and wakes five
+  // cycles after it shows, so it takes the NMI in e + 7, the last cycle of its
+  // cut-off at L = 8.
   function automatic hlsc_tb_asm wfi_pair_program(int unsigned rounds);
     hlsc_tb_asm image;
     image = new();
@@ -172,11 +174,12 @@
     irq = get_irq_knobs();
     lead_core.knobs.full_rate();
     trail_core.knobs.full_rate();
-    trail_core.knobs.wake_delay = 2;
+    trail_core.knobs.wake_delay = 5;
     start();
     if (latency != 64) resync(latency, MODE_ROLLBACK);
     for (int pulse = 0; pulse < 2 * rounds; pulse++) begin
       wait_until_asleep(20000);
+      lead_core.stall_after(lead_core.next_seq(), 0);
       cycles(pulse % 5);
       irq.nmi_pulses = 1;
       wait_nmi_taken(pulse + 1, 2000);

@@ -324,10 +324,10 @@
   // Without wake events before it, the lead takes the second NMI right after
   // its MRET. With 12 wakes before it at L = 64 the log is nearly full at the
   // MRET, so the second NMI is masked for a while and taken later. The wakes
-  // are 8 records apart, so that the log drains slowly. The lead retires one
-  // record a cycle and nothing in the cycle after an MRET, as a core that
-  // refills its pipeline would, so that the mask is in force when it could
-  // take the NMI.
+  // are 4 records apart, 9 cycles with the lead's five-cycle hold after each
+  // wake, so that the log drains slowly. The lead retires one record a cycle
+  // and nothing in the cycle after an MRET, as a core that refills its
+  // pipeline would, so that the mask is in force when it could take the NMI.
   // The trailing core runs at full rate, so it would take a late NMI at S + 2.
   task automatic test_wfi_mret_nmi(bit masked);
     hlsc_tb_irq_knobs irq;
@@ -337,7 +337,7 @@
     logic [SEQ_W-1:0] mret_seq;
     latency = masked ? 64 : 8;
     wakes   = masked ? 12 : 0;
-    filler  = masked ? 6 : 0;
+    filler  = masked ? 2 : 0;
     load_program(wake_loop_program(LOOP_JUMP, wakes, filler));
     hlsc_ref_expect_no_faults(1);
     quiet_irq_lines();

@@ -198,10 +198,6 @@ first.
 
 ### Lockstep subsystem
 
-- `test_wfi_nmi_both_l8`, `test_wfi_nmi_both_l256` and `test_wfi_mret_nmi_masked` fail. Their
-  stimulus was timed for a lead held one cycle after an event record, and with the hold of
-  five cycles the case they check (a trailing NMI beside a sleeping lead, an event log nearly
-  full at the MRET) no longer occurs. They raise no fault and the run is otherwise correct.
 - `test_wake_review_r4` hangs. A lead that has retired a WFI and had a side-effecting read
   of the next record sent before a rollback halt sleeps at that WFI in the replay with its
   lines masked, because no wake event was logged and the retained read keeps the replay
