@@ -378,7 +378,8 @@ Local answers and forwarded transfers are not mixed in flight (at most 8 forward
 the port's limit, and 8 forwarded writes), so the answers of one ID stay in order. A
 trailing read is forwarded only when its handshake falls outside a halt, and a legal one
 waits in the stage while a trailing write is in the capture queues (``pending``), so it
-never overtakes a write whose W came before its AW. The mux then grants a trailing read
+never overtakes a write whose W came before its AW. A read once offered to the mux stays
+offered, because a write taken after that is younger. The mux then grants a trailing read
 only once every trailing write granted before it has its AW and last W beat on the master. When discard
 rises, the complete writes in the capture queue (``done_count``) are counted, and these
 writes are still forwarded, so a write that completed before the safe state reaches the

@@ -126,9 +126,17 @@ module hlsc_load_repl
   end
 
   // A legal read leaves only once every trailing write taken before it has gone to the mux,
-  // so a write whose W came first is not overtaken while it waits for its AW.
+  // so a write whose W came first is not overtaken while it waits for its AW. A read already
+  // offered stays offered, because a write taken after it is younger.
+  logic offered_q;
+
   assign split_local = !ar_legal || ar_head.halted;
-  assign pass_ar = split_mode && !split_local && !q_busy && !write_pending;
+  assign pass_ar = split_mode && !split_local && !q_busy && (offered_q || !write_pending);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) offered_q <= 1'b0;
+    else offered_q <= split.arvalid && !split.arready;
+  end
   assign local_ar = lockstep || (split_local && (pass_cnt_q == '0));
   assign q_ar_valid = ar_valid && local_ar;
 
