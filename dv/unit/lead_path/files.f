@@ -5,6 +5,7 @@ rtl/hlsc_cfg_if.sv
 rtl/hlsc_ctl_if.sv
 rtl/hlsc_fault_if.sv
 rtl/hlsc_lq_if.sv
+rtl/hlsc_trail_rd_if.sv
 rtl/hlsc_merge_if.sv
 rtl/hlsc_rcv_if.sv
 rtl/hlsc_rd_if.sv

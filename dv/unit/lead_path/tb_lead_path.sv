@@ -37,6 +37,7 @@ module tb_lead_path;
   hlsc_verify_if verify ();
   hlsc_rec_if trail_rec ();
   hlsc_fault_if fault ();
+  hlsc_trail_rd_if trail_rd ();
 
   // The sequencer raises halt_next one cycle before a halt and keeps it high through it
   logic halt_soon;
@@ -66,6 +67,7 @@ module tb_lead_path;
       .lq       (lq),
       .verify   (verify),
       .trail_rec(trail_rec),
+      .trail_rd (trail_rd),
       .fault    (fault)
   );
 
