@@ -179,10 +179,14 @@ module hlsc_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lead_halt_req && $past(lead_halt_req) |-> lead_fence_en && $stable(lead_fence_seq));
 
+  // A halt keeps the number it closed at while a limit holds, because the trace counters
+  // are reloaded before the cores resume
   a_fence_closed_on_limit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n && (shim_full || sb_full)
-  ) |-> lead_fence_en && lead_fence_seq == $past(
+  ) && !(lead_halt_req && $past(
+      lead_halt_req
+  )) |-> lead_fence_en && lead_fence_seq == $past(
       lead_peek
   ));
 
