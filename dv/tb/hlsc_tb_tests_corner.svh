@@ -345,8 +345,16 @@
     worst_running = 0;
     for (int round = 0; round < rounds; round++) begin
       int unsigned nmis;
+      logic [31:0] tail;
+      tail = prog.addr_of("tail");
       start_cycle = tb_cycle;
-      while (lead_core.state().pc != prog.addr_of("tail") && tb_cycle < start_cycle + 20000)
+
+      // The lead can retire two records a cycle past the tail, so the NMI is asked for in a
+      // window of five instructions from the last pass of the burst. A round waits until the
+      // lead has left the tail of its replay, so the pulse falls in a new round.
+      while (lead_core.state().pc >= tail - 4 && tb_cycle < start_cycle + 20000) cycles(1);
+      while (!(lead_core.state().x[int'(S5)] == 0 && lead_core.state().pc >= tail - 4 &&
+               lead_core.state().pc <= tail + 12) && tb_cycle < start_cycle + 20000)
         cycles(1);
       nmis = lead_nmi_seqs.size();
       irq.nmi_pulses = 1;

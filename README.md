@@ -255,8 +255,7 @@ first.
   excuse a held device read, not only the entry the read waits for. It knows the cycle in
   which hardware sets an IRQ_STATUS bit only within a window, so a clear written inside it
   may read either way. It ends a replay at a missed read's AR handshake, the design at its
-  first presentation, which differ only while ARREADY is low. `test_rollback_worst` waits
-  for one exact PC.
+  first presentation, which differ only while ARREADY is low.
 - Mutant M08 is killed only by the lead-path unit testbench. In the whole design no record
   is verified in the cycle of a flush, so it is probably equivalent there.
 - The protocol models leave out timing and deadlines, NMIs, wake events, write errors,
