@@ -91,6 +91,7 @@ How the units meet
 - ``shadow_bus`` (``hlsc_shadow_if``) reads the shadow for the state load.
 - ``fm_bus`` (``hlsc_fm_if``) carries the fault manager's decisions and records.
 - ``rcv_bus`` (``hlsc_rcv_if``) carries the recovery commands and the replay reports.
+- ``lead_rd`` (``hlsc_lead_rd_if``) shows the lead read handshake to the synchronizer.
 - ``ctl_bus`` (``hlsc_ctl_if``) carries the resync handshake, status and statistics.
 - ``cfg_bus`` (``hlsc_cfg_if``) carries the active configuration from the registers.
 - ``lead_axi``, ``trail_axi``, ``mem_axi`` (``hlsc_axi_if``) are the three AXI4 ports.
@@ -450,6 +451,17 @@ verified records that is loaded into the first at a rollback, as the shadow's bi
 into the cores. ``sleep_q`` and ``sleep_nmi_q`` carry the lines and the NMI seen since the
 WFI across cycles. Up to two events are appended a cycle. An entry leaves when a later
 record is verified and the trailing core has taken it.
+
+A lead can wake from a WFI and have a read accepted before a rollback halt stops it short of
+the record after the WFI. ``lead_rd`` (``hlsc_lead_rd_if``) brings the lead port's AR
+handshake to the synchronizer, and the log registers it beside the lines, so that it lines
+up with the walk. ``read_q`` is set when a read was accepted in or after the cycle of the
+youngest WFI record and is cleared with ``wfi_q``. In the flush cycle of a rollback (flush
+and discard, not the safe state) the walk appends the wake event of such a WFI at its own
+number, with ``walk_sleep`` and ``walk_nmi``, unless the walk still follows a replay, in
+which case the WFI already has its entry. The flush then loads the match window from the
+log after that append, so the replay and both deliveries restart at head with the new
+entry among the kept ones.
 
 Delivery steps through hold and open. In hold the fence stays at S. Once the core has
 retired S, the line or NMI is driven (for a marked wake event the lines and the NMI) and

@@ -840,12 +840,27 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
   IRQ or NMI trap. Its lines are the OR of ``lead_irq`` from the cycle of the WFI record to
   the cycle of record S + 1. Its NMI bit is set when the lead is in its NMI handler at the
   WFI and ``lead_nmi`` was high in any of those cycles.
+- wake event at E at the flush of a rollback, when the lead's last record at the halt is a
+  WFI numbered E and a lead read was accepted in or after the cycle of that WFI record. Its
+  lines and NMI bit are formed as above, over the cycles from the WFI record to the flush.
+
+The read in the last case belongs to a record after E, because every older load retired
+after its read was answered. The lead retires that load before it takes any interrupt (see
+Rules for both cores), so the lead woke at E without a trap and record E + 1 is no IRQ or
+NMI trap. The halt came before E + 1 retired, but the read may already have reached a
+side-effecting device, so the replay must wake the lead at E again (see Replay). A resync
+never logs this event, because its halt waits until every accepted read has retired its
+record. The safe state logs nothing at its flush.
 
 An entry leaves the log when lead record S + 1 is verified. The log never holds more than
 7 entries, also after a rollback, and never overflows. The lines are masked from 6 entries
 on, but a lead at 5 entries can still log two events in one cycle, the wake event of the
 record after its WFI and the event of an IRQ or NMI trap record in slot 1. The lead fence
-then holds the lead for a cycle and the mask has taken effect, so no event follows.
+then holds the lead for a cycle and the mask has taken effect, so no event follows. A wake
+event logged at the flush is at most the 7th entry. The lead woke from a line or the NMI
+that it saw while the log held at most 5 entries, because from 6 entries on they are masked
+and a lead that has seen one is held at its WFI by the lead fence. The cycle of the WFI
+record adds at most one entry, and nothing is logged between it and the halt.
 LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or
 not its NMI bit is set.
 
@@ -1301,7 +1316,8 @@ At the flush:
   That one and every later one are dropped. An entry that a replay matched keeps the send
   of the read it was made for. A kept entry whose response has not returned is filled when
   it does.
-- The event log keeps its unverified entries, all marked undelivered.
+- The event log keeps its unverified entries, all marked undelivered, and the wake event of
+  a lead that woke from its last WFI is appended to them (see Event log).
 
 Replay
 ~~~~~~
@@ -1350,7 +1366,11 @@ leaves them in force.
 
 The replay ends normally once record E has been retired (or was already verified at the
 resume) and no retained entry or event is left. A WFI numbered E with no event ends it
-normally, because the lead was asleep there at the halt. At any end, the rest of both logs
+normally, because no read of a later record was accepted before the halt, so nothing the
+lead did past the WFI reached the interconnect. When a read was accepted, the wake event at
+E is in the log. The replaying lead sleeps at WFI E, is woken by step 2 of that event and
+retires E + 1, whose read is answered from its retained entry when it had been sent, and
+the trailing core gets the same event at E. At any end, the rest of both logs
 is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
 is still to come stays taken until the response returns, and that response is discarded.
 Entries are reused in order, so a new side-effecting read that needs this entry waits for
