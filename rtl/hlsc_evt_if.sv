@@ -32,6 +32,7 @@ interface hlsc_evt_if #(
   logic [PTR_W-1:0] tptr;  // next entry for the trailing core
   logic [IRQ_W-1:0] lead_irq;  // lines and NMI shown to the lead
   logic lead_nmi;
+  logic lead_read;  // the lead presents a read in this cycle
 
   modport log(
       output entries,
@@ -53,7 +54,8 @@ interface hlsc_evt_if #(
       output fresh_nmi,
       input tptr,
       input lead_irq,
-      input lead_nmi
+      input lead_nmi,
+      input lead_read
   );
 
   modport dlv(
@@ -76,6 +78,7 @@ interface hlsc_evt_if #(
       input fresh_nmi,
       output tptr,
       output lead_irq,
-      output lead_nmi
+      output lead_nmi,
+      output lead_read
   );
 endinterface

@@ -71,8 +71,10 @@ module hlsc_irq_log
   logic [SEQ_W-1:0] wfi_seq_q;
   logic [IRQ_W-1:0] sleep_q;
   logic sleep_nmi_q;
+  logic read_q;  // the lead presented a read since that WFI record
   logic [IRQ_W-1:0] lead_irq_prev_q;
   logic lead_nmi_prev_q;
+  logic lead_read_prev_q;
   logic in_nmi_q;  // the lead is in its NMI handler
   logic in_nmi_verified_q;  // the same after the verified records only
   logic [SEQ_W-1:0] last_prev_q;  // lead_last before the records on lead_rec
@@ -95,6 +97,14 @@ module hlsc_irq_log
     for (int k = 0; k < WINDOW; k++) retained[k] = (mptr_q + ptr_t'(k)) != tail_q;
   end
 
+  // Lines and NMI seen since the youngest WFI record. A lead that has presented a read is
+  // committed to its next records, so what it sees after that cycle takes no part in its wake.
+  logic [IRQ_W-1:0] sleep_seen;
+  logic             nmi_seen;
+
+  assign sleep_seen = read_q ? sleep_q : sleep_q | lead_irq_prev_q;
+  assign nmi_seen   = sleep_nmi_q || (!read_q && lead_nmi_prev_q);
+
   logic                  walk_replay;
   logic      [      1:0] matched;
   logic                  miss;
@@ -102,6 +112,11 @@ module hlsc_irq_log
   logic      [SEQ_W-1:0] walk_wfi_seq;
   logic      [IRQ_W-1:0] walk_sleep;
   logic                  walk_nmi;
+  logic                  walk_read;
+  // Observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  halt_wake;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [      1:0] append_count;
   logic                  append_slot;
   hlsc_evt_t             append_evt   [2];
@@ -126,8 +141,10 @@ module hlsc_irq_log
     miss          = 1'b0;
     walk_wfi      = wfi_q;
     walk_wfi_seq  = wfi_seq_q;
-    walk_sleep    = sleep_q | lead_irq_prev_q;
-    walk_nmi      = sleep_nmi_q || lead_nmi_prev_q;
+    walk_sleep    = sleep_seen;
+    walk_nmi      = nmi_seen;
+    walk_read     = read_q || lead_read_prev_q;
+    halt_wake     = 1'b0;
     append_count  = '0;
     append_slot   = 1'b0;
     append_evt[0] = '0;
@@ -211,6 +228,7 @@ module hlsc_irq_log
             walk_wfi_seq = r.seq;
             walk_sleep   = lead_irq_prev_q;
             walk_nmi     = lead_nmi_prev_q;
+            walk_read    = lead_read_prev_q;
           end
         end
 
@@ -222,6 +240,19 @@ module hlsc_irq_log
     // The sequencer ends the replay
     if (walk_replay && rcv.replay_end) begin
       walk_replay = 1'b0;
+    end
+
+    // Rollback halt after the lead woke from its last WFI
+    // A read presented since the WFI record belongs to a later record, which the lead retires
+    // before any interrupt, so the lead woke there without a trap. Its wake event is logged
+    // at the flush, because the replay must wake the lead at the WFI to reach that read. A
+    // walk that still follows the replay has matched the WFI to its own entry.
+    if (lockstep && rcv.flush && rcv.discard && !rcv.safe && walk_wfi && walk_read &&
+        !walk_replay) begin
+      halt_wake               = 1'b1;
+      append_evt[append_slot] = '{seq: walk_wfi_seq, kind: EVT_WAKE, lines: walk_sleep};
+      append_nmi[append_slot] = walk_nmi && walk_in_nmi;
+      append_count            = append_count + 1'b1;
     end
   end
 
@@ -386,8 +417,8 @@ module hlsc_irq_log
     r0          = lead_rec.rec[0];
     r1          = lead_rec.rec[1];
     fresh_valid = 1'b0;
-    fresh_evt   = '{seq: last_prev_q, kind: EVT_WAKE, lines: sleep_q | lead_irq_prev_q};
-    fresh_nmi   = in_nmi_q && (sleep_nmi_q || lead_nmi_prev_q);
+    fresh_evt   = '{seq: last_prev_q, kind: EVT_WAKE, lines: sleep_seen};
+    fresh_nmi   = in_nmi_q && nmi_seen;
     if (lead_rec.valid[0] && (wfi_q || is_trap_evt(r0.kind, r0.trap_kind))) begin
       fresh_valid = 1'b1;
     end else if (lead_rec.valid[1] && (r0.kind == KIND_WFI || is_trap_evt(
@@ -421,8 +452,10 @@ module hlsc_irq_log
       wfi_seq_q         <= '0;
       sleep_q           <= '0;
       sleep_nmi_q       <= 1'b0;
+      read_q            <= 1'b0;
       lead_irq_prev_q   <= '0;
       lead_nmi_prev_q   <= 1'b0;
+      lead_read_prev_q  <= 1'b0;
       in_nmi_q          <= 1'b0;
       in_nmi_verified_q <= 1'b0;
       last_prev_q       <= '1;
@@ -435,6 +468,7 @@ module hlsc_irq_log
       log_nmi_q         <= log_nmi_next;
       lead_irq_prev_q   <= evt.lead_irq;
       lead_nmi_prev_q   <= evt.lead_nmi;
+      lead_read_prev_q  <= evt.lead_read;
       in_nmi_verified_q <= in_nmi_verified_next;
       last_prev_q       <= lead_rec.last_seq;
       miss_q            <= miss;
@@ -450,7 +484,8 @@ module hlsc_irq_log
           replay_q  <= 1'b1;
           in_nmi_q  <= in_nmi_verified_next;
           end_seq_q <= lead_rec.last_seq;
-          for (int k = 0; k < WINDOW; k++) window_q[k] <= log_q[slot_of(head_q+ptr_t'(k))];
+          tail_q    <= tail_next;
+          for (int k = 0; k < WINDOW; k++) window_q[k] <= log_next[slot_of(head_q+ptr_t'(k))];
         end else begin
           head_q   <= tail_q;
           mptr_q   <= tail_q;
@@ -460,6 +495,7 @@ module hlsc_irq_log
         wfi_q       <= 1'b0;
         sleep_q     <= '0;
         sleep_nmi_q <= 1'b0;
+        read_q      <= 1'b0;
       end else begin
         head_q      <= head_next;
         tail_q      <= tail_next;
@@ -470,6 +506,7 @@ module hlsc_irq_log
         wfi_seq_q   <= walk_wfi_seq;
         sleep_q     <= walk_wfi ? walk_sleep : '0;
         sleep_nmi_q <= walk_wfi && walk_nmi;
+        read_q      <= walk_wfi && walk_read;
         for (int k = 0; k < WINDOW; k++) window_q[k] <= window_next[k];
       end
     end

@@ -18,6 +18,7 @@ module hlsc_irq_sync
            hlsc_verify_if.snk                 verify,
            hlsc_fence_if.irq                  fence,
            hlsc_ctl_if.irq                    ctl,
+           hlsc_lead_rd_if.irq                lead_rd,
     output logic              [    IRQ_W-1:0] lead_irq,
     output logic                              lead_nmi,
     output logic              [    IRQ_W-1:0] trail_irq,
@@ -128,9 +129,10 @@ module hlsc_irq_sync
       .evt     (evt)
   );
 
-  assign evt.tptr     = tptr_q;
-  assign evt.lead_irq = lead_irq_q;
-  assign evt.lead_nmi = lead_nmi_q;
+  assign evt.tptr      = tptr_q;
+  assign evt.lead_irq  = lead_irq_q;
+  assign evt.lead_nmi  = lead_nmi_q;
+  assign evt.lead_read = lead_rd.present;
 
   // LEAD DELIVERY DURING A REPLAY
   hlsc_evt_t             lead_evt;

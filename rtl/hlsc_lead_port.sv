@@ -2,16 +2,17 @@
 module hlsc_lead_port
   import hlsc_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          hlsc_cfg_if.unit   cfg,
-          hlsc_rcv_if.unit   rcv,
-          hlsc_axi_if.slv    axi,
-          hlsc_sbw_if.port   sbw,
-          hlsc_merge_if.port merge,
-          hlsc_rd_if.mst     rd,
-          hlsc_lq_if.port    lq,
-          hlsc_ctl_if.port   ctl
+    input logic                clk,
+    input logic                rst_n,
+          hlsc_cfg_if.unit     cfg,
+          hlsc_rcv_if.unit     rcv,
+          hlsc_axi_if.slv      axi,
+          hlsc_sbw_if.port     sbw,
+          hlsc_merge_if.port   merge,
+          hlsc_rd_if.mst       rd,
+          hlsc_lq_if.port      lq,
+          hlsc_ctl_if.port     ctl,
+          hlsc_lead_rd_if.port lead_rd
 );
 
   logic wr_idle;
@@ -51,6 +52,7 @@ module hlsc_lead_port
   end
 
   assign ctl.port_reads = reads_q;
+  assign lead_rd.present = axi.arvalid;
   assign ctl.port_stall = (axi.arvalid && !axi.arready) || (axi.awvalid && !axi.awready) ||
       (axi.wvalid && !axi.wready);
 

@@ -221,6 +221,7 @@ module hlsc_top
   hlsc_rd_if     rd_bus ();
   hlsc_wr_if     wr_bus ();
   hlsc_lq_if     lq_bus ();
+  hlsc_lead_rd_if lead_rd ();
   hlsc_fence_if  fence_bus ();
   hlsc_shadow_if shadow_bus ();
   hlsc_fm_if     fm_bus ();
@@ -461,16 +462,17 @@ module hlsc_top
 
   // LEAD PORT
   hlsc_lead_port u_lead_port (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg_bus),
-      .rcv  (rcv_bus),
-      .axi  (lead_axi),
-      .sbw  (sbw_bus),
-      .merge(merge_bus),
-      .rd   (rd_bus),
-      .lq   (lq_bus),
-      .ctl  (ctl_bus)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg_bus),
+      .rcv    (rcv_bus),
+      .axi    (lead_axi),
+      .sbw    (sbw_bus),
+      .merge  (merge_bus),
+      .rd     (rd_bus),
+      .lq     (lq_bus),
+      .ctl    (ctl_bus),
+      .lead_rd(lead_rd)
   );
 
   // LOAD REPLICATION
@@ -511,6 +513,7 @@ module hlsc_top
       .verify         (verify_bus),
       .fence          (fence_bus),
       .ctl            (ctl_bus),
+      .lead_rd        (lead_rd),
       .lead_irq       (lead_irq),
       .lead_nmi       (lead_nmi),
       .trail_irq      (trail_irq),

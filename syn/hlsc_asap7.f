@@ -7,6 +7,7 @@ rtl/hlsc_wchk_if.sv
 rtl/hlsc_sbw_if.sv
 rtl/hlsc_merge_if.sv
 rtl/hlsc_rd_if.sv
+rtl/hlsc_lead_rd_if.sv
 rtl/hlsc_wr_if.sv
 rtl/hlsc_axi_if.sv
 rtl/hlsc_mem_if.sv

@@ -4,12 +4,23 @@ bind hlsc_irq_log hlsc_irq_log_chk #(
     .PTR_W    (PTR_W),
     .WINDOW   (WINDOW)
 ) u_irq_log_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .log_q   (log_q),
-    .window_q(window_q),
-    .mptr_q  (mptr_q),
-    .tail_q  (tail_q),
-    .replay_q(replay_q),
-    .overflow(overflow)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .log_q           (log_q),
+    .window_q        (window_q),
+    .mptr_q          (mptr_q),
+    .head_q          (head_q),
+    .tail_q          (tail_q),
+    .replay_q        (replay_q),
+    .overflow        (overflow),
+    .lockstep        (lockstep),
+    .flush           (rcv.flush),
+    .discard         (rcv.discard),
+    .safe            (rcv.safe),
+    .lead_valid      (lead_rec.valid),
+    .wfi_q           (wfi_q),
+    .wfi_seq_q       (wfi_seq_q),
+    .read_q          (read_q),
+    .lead_read_prev_q(lead_read_prev_q),
+    .halt_wake       (halt_wake)
 );

@@ -5,6 +5,7 @@ rtl/hlsc_rec_if.sv
 rtl/hlsc_verify_if.sv
 rtl/hlsc_fence_if.sv
 rtl/hlsc_ctl_if.sv
+rtl/hlsc_lead_rd_if.sv
 rtl/hlsc_evt_if.sv
 rtl/hlsc_fm_if.sv
 rtl/hlsc_shadow_if.sv

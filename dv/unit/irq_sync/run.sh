@@ -48,6 +48,7 @@ replay_runs=(
   "slow_read      1  +case=slow_read"
   "read_miss      1  +case=read_miss"
   "nmi_idle       1  +case=nmi_idle"
+  "halt_wake      1  +case=halt_wake"
 )
 
 mkdir -p "$build"

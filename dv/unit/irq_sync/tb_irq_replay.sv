@@ -29,6 +29,7 @@ module tb_irq_replay;
   hlsc_verify_if verify_bus ();
   hlsc_fence_if fence_bus ();
   hlsc_ctl_if ctl_bus ();
+  hlsc_lead_rd_if lead_rd ();
   hlsc_fm_if fm_bus ();
   hlsc_shadow_if shadow_bus ();
   hlsc_fault_if rcv_fault ();
@@ -135,6 +136,7 @@ module tb_irq_replay;
       .verify         (verify_bus),
       .fence          (fence_bus),
       .ctl            (ctl_bus),
+      .lead_rd        (lead_rd),
       .lead_irq       (lead_irq),
       .lead_nmi       (lead_nmi),
       .trail_irq      (trail_irq),
@@ -220,6 +222,7 @@ module tb_irq_replay;
   assign verify_bus.valid    = verify_valid;
   assign verify_bus.rec      = verify_rec;
   assign time_bus.now        = now;
+  assign lead_rd.present     = lead_read;
 
   always_ff @(posedge clk) begin
     if (!rst_n) miss_read_q <= 1'b0;
@@ -353,6 +356,9 @@ module tb_irq_replay;
   logic [SEQ_W-1:0] stall_after;  // a replaying lead stalls after retiring this record
   int stall_cycles;
   int stall_left;
+  logic [SEQ_W-1:0] read_at;  // the load whose device reads are counted
+  int device_sends;
+  bit read_kept;  // its read was sent before the halt and is retained
 
   function automatic void fail(string text);
     errors++;
@@ -387,6 +393,10 @@ module tb_irq_replay;
     if (lead_halt_req && !halt_prev) begin
       lead.halt_age  = 0;
       trail.halt_age = 0;
+      if (read_at != '1 && device_sends > 0 && !rcv_bus.replay) begin
+        read_kept     = 1'b1;
+        retained_left = 1'b1;
+      end
     end
     lead.halt_age++;
     trail.halt_age++;
@@ -429,6 +439,16 @@ module tb_irq_replay;
       if (rcv_bus.replay && lead_last == stall_after) stall_left = stall_cycles;
     end
     lead_read = read_req;
+
+    // A replayed read is answered from its retained entry, any other one reaches the device
+    if (read_req && lead.next_seq == read_at) begin
+      if (rcv_bus.replay && read_kept) begin
+        read_kept     = 1'b0;
+        retained_left = 1'b0;
+      end else begin
+        device_sends++;
+      end
+    end
 
     // A missed read ends the replay, and the lead fence is open from the next cycle
     read_miss = 1'b0;
@@ -746,6 +766,75 @@ module tb_irq_replay;
     end
   endtask
 
+  // halt_wake: the lead sleeps at a WFI, line 0 rises and stays high, and the record after
+  // the WFI is a side-effecting load. A rollback is started a swept number of cycles after
+  // the line rises, so that the halt finds the lead asleep, woken with its read sent, or
+  // past the load. Each round must end its replay without a replay fault, send the read to
+  // the device exactly once, and bring both cores past the load.
+  task automatic case_halt_wake();
+    logic [SEQ_W-1:0] base;
+    int               faults_before;
+    int               guard;
+    run(40);
+    for (int offset = 0; offset <= 10; offset++) begin
+      freeze = 1'b1;
+      base   = lead_last + SEQ_W'(6);
+      wfi_at = base;
+      is_load.delete(int'(base));
+      is_load[int'(base+1'b1)] = 1'b1;
+      read_latency[int'(base+1'b1)] = 3;
+      read_at      = base + 1'b1;
+      device_sends = 0;
+      read_kept    = 1'b0;
+      guard        = 0;
+      while (!(lead_last == base && lead.sleeping) && guard < 100) begin
+        tick();
+        guard++;
+      end
+      if (lead_last != base) begin
+        fail($sformatf("offset %0d: the lead did not reach its WFI", offset));
+        return;
+      end
+      run(4);
+
+      // Line 0 up, then the rollback
+      faults_before = replay_faults;
+      irq_in[0]     = 1'b1;
+      run(offset);
+      rollback();
+      wait_for_replay_end(400);
+      guard = 0;
+      while (!(seq_before(read_at, lead_last) && seq_before(read_at, trail_last)) &&
+             guard < 200) begin
+        tick();
+        guard++;
+      end
+      irq_in[0] = 1'b0;
+      if (replay_end_cycle < 0) fail($sformatf("offset %0d: the replay did not end", offset));
+      if (replay_faults != faults_before) begin
+        fail($sformatf("offset %0d: %0d replay faults, expected none", offset,
+                       replay_faults - faults_before));
+      end
+      if (!seq_before(read_at, lead_last)) begin
+        fail($sformatf("offset %0d: the lead did not retire the load %0d", offset, read_at));
+      end
+      if (!seq_before(read_at, trail_last)) begin
+        fail($sformatf("offset %0d: the trailing core did not retire the load %0d", offset,
+                       read_at));
+      end
+      if (device_sends != 1) begin
+        fail($sformatf("offset %0d: the device saw the read %0d times", offset, device_sends));
+      end
+      $display("offset %0d: WFI %0d, E %0d, replay ended in cycle %0d, %0d device reads",
+               offset, base, halt_last, replay_end_cycle, device_sends);
+
+      // A resync empties the log for the next round
+      read_at = '1;
+      freeze  = 1'b0;
+      resync();
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("case=%s", scenario)) scenario = "far";
@@ -770,6 +859,9 @@ module tb_irq_replay;
     stall_after      = '1;
     stall_cycles     = 0;
     stall_left       = 0;
+    read_at          = '1;
+    device_sends     = 0;
+    read_kept        = 1'b0;
     verify_valid     = '0;
     verify_rec       = '0;
     lead             = '{next_seq: '0, wake_enabled: 1'b1, in_nmi: 1'b0, default: 0};
@@ -810,6 +902,7 @@ module tb_irq_replay;
       "slow_read": case_asleep(1'b0, 1'b1);
       "read_miss": case_read_miss();
       "nmi_idle": case_nmi_idle();
+      "halt_wake": case_halt_wake();
       default: $fatal(1, "unknown case %s", scenario);
     endcase
 

@@ -42,6 +42,7 @@ module tb_irq_sync;
   hlsc_verify_if verify_bus ();
   hlsc_fence_if fence_bus ();
   hlsc_ctl_if ctl_bus ();
+  hlsc_lead_rd_if lead_rd ();
 
   logic [IRQ_EXT_W-1:0] irq_in;
   logic                 nmi_in;
@@ -64,6 +65,7 @@ module tb_irq_sync;
       .verify         (verify_bus),
       .fence          (fence_bus),
       .ctl            (ctl_bus),
+      .lead_rd        (lead_rd),
       .lead_irq       (lead_irq),
       .lead_nmi       (lead_nmi),
       .trail_irq      (trail_irq),
@@ -542,6 +544,7 @@ module tb_irq_sync;
     item_t items[$];
     arch_t snaps[$];
     int    width;
+    bit    read_before;
     lead_rec.valid = '0;
     lead_rec.rec   = '0;
     for (int k = 0; k < lead_commit.size(); k++) begin
@@ -562,7 +565,9 @@ module tb_irq_sync;
     // Lead
     width = (pick(100) < lead_stall) ? 0 : 1 + pick(lead_width);
     if (lead_stop || flush || seq_load) width = 0;
+    read_before = lead.read_open;
     lead.step(lead_irq, lead_nmi, lead_fence_en, lead_fence_seq, width, items, snaps);
+    lead_rd.present = lead.read_open && !read_before;
     lead_took_nmi = 1'b0;
     foreach (items[k]) begin
       int n;
@@ -1700,6 +1705,7 @@ module tb_irq_sync;
   endtask
 
   initial begin
+    lead_rd.present = 1'b0;
     if (!$value$plusargs("lat=%d", latency)) latency = 64;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("rollback=%d", rb_period)) rb_period = 1500;

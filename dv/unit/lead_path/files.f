@@ -8,6 +8,7 @@ rtl/hlsc_lq_if.sv
 rtl/hlsc_merge_if.sv
 rtl/hlsc_rcv_if.sv
 rtl/hlsc_rd_if.sv
+rtl/hlsc_lead_rd_if.sv
 rtl/hlsc_rec_if.sv
 rtl/hlsc_sbw_if.sv
 rtl/hlsc_verify_if.sv

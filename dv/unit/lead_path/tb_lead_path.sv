@@ -34,6 +34,7 @@ module tb_lead_path;
   hlsc_mem_if mem_axi ();
   hlsc_lq_if lq ();
   hlsc_ctl_if ctl ();
+  hlsc_lead_rd_if lead_rd ();
   hlsc_verify_if verify ();
   hlsc_rec_if trail_rec ();
   hlsc_fault_if fault ();
@@ -53,7 +54,8 @@ module tb_lead_path;
       .merge(merge),
       .rd   (rd),
       .lq   (lq),
-      .ctl  (ctl)
+      .ctl  (ctl),
+      .lead_rd(lead_rd)
   );
 
   hlsc_load_repl u_load_repl (
