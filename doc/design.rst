@@ -452,16 +452,21 @@ into the cores. ``sleep_q`` and ``sleep_nmi_q`` carry the lines and the NMI seen
 WFI across cycles. Up to two events are appended a cycle. An entry leaves when a later
 record is verified and the trailing core has taken it.
 
-A lead can wake from a WFI and have a read accepted before a rollback halt stops it short of
-the record after the WFI. ``lead_rd`` (``hlsc_lead_rd_if``) brings the lead port's AR
-handshake to the synchronizer, and the log registers it beside the lines, so that it lines
-up with the walk. ``read_q`` is set when a read was accepted in or after the cycle of the
-youngest WFI record and is cleared with ``wfi_q``. In the flush cycle of a rollback (flush
-and discard, not the safe state) the walk appends the wake event of such a WFI at its own
-number, with ``walk_sleep`` and ``walk_nmi``, unless the walk still follows a replay, in
-which case the WFI already has its entry. The flush then loads the match window from the
-log after that append, so the replay and both deliveries restart at head with the new
-entry among the kept ones.
+A lead can wake from a WFI and present a read before a rollback halt stops it short of the
+record after the WFI. ``lead_rd`` (``hlsc_lead_rd_if``) brings ``s_lead_arvalid`` from the
+lead port to the synchronizer, and the log registers it beside the lines, so that it lines
+up with the walk. ``read_q`` is set when a read was presented in or after the cycle of the
+youngest WFI record and is cleared with ``wfi_q``. From the cycle after that presentation
+the lines and the NMI are no longer ORed into ``sleep_q`` and ``sleep_nmi_q``, because the
+lead is committed to its next records by then. In the flush cycle of a rollback (flush and
+discard, not the safe state) the walk appends the wake event of such a WFI at its own
+number, unless the walk still follows a replay. A walk on the logged path has matched the
+WFI to its own entry, and a walk off it has dropped every entry that no walked record
+consumed, so the log holds an event at the WFI exactly when the walk still follows the
+replay. The flush loads the match window from the log after that append, so the replay and
+both deliveries restart at head with the new entry among the kept ones. The entry is
+consumed, as any wake event, when the replaying lead retires the record after the WFI, and
+until then ``rp_left_evt`` keeps the replay running.
 
 Delivery steps through hold and open. In hold the fence stays at S. Once the core has
 retired S, the line or NMI is driven (for a marked wake event the lines and the NMI) and

@@ -838,31 +838,37 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
 - NMI event at S when the lead retires an NMI trap record numbered S + 1.
 - wake event at S when a lead WFI numbered S is followed by a record S + 1 that is not an
   IRQ or NMI trap. Its lines are the OR of ``lead_irq`` from the cycle of the WFI record to
-  the cycle of record S + 1. Its NMI bit is set when the lead is in its NMI handler at the
-  WFI and ``lead_nmi`` was high in any of those cycles.
+  the cycle of record S + 1, or to the first cycle in between in which ``s_lead_arvalid``
+  is high, whichever comes first. Its NMI bit is set when the lead is in its NMI handler at
+  the WFI and ``lead_nmi`` was high in any of those cycles.
 - wake event at E at the flush of a rollback, when the lead's last record at the halt is a
-  WFI numbered E and a lead read was accepted in or after the cycle of that WFI record. Its
-  lines and NMI bit are formed as above, over the cycles from the WFI record to the flush.
+  WFI numbered E, ``s_lead_arvalid`` was high in or after the cycle of that WFI record, and
+  the log holds no event at E. Its lines and NMI bit are formed as above.
 
-The read in the last case belongs to a record after E, because every older load retired
-after its read was answered. The lead retires that load before it takes any interrupt (see
-Rules for both cores), so the lead woke at E without a trap and record E + 1 is no IRQ or
-NMI trap. The halt came before E + 1 retired, but the read may already have reached a
-side-effecting device, so the replay must wake the lead at E again (see Replay). A resync
-never logs this event, because its halt waits until every accepted read has retired its
-record. The safe state logs nothing at its flush.
+A lead that presents a read is committed to the records up to that load, because the read
+cannot be withdrawn, so the lines it sees from the next cycle on take no part in its wake.
+In the last case the read belongs to a record after E (see Rules for both cores), and the
+lead retires that load before it takes any interrupt, so the lead woke at E without a trap
+and record E + 1 is no IRQ or NMI trap. The halt came before E + 1 retired, but the read may
+already have reached a side-effecting device, so the replay must wake the lead at E again
+(see Replay). The log already holds an event at E only when a replaying lead was woken
+there by that event. A resync never logs this event, because its halt waits until every
+accepted read has retired its record. The safe state logs nothing at its flush.
 
 An entry leaves the log when lead record S + 1 is verified. The log never holds more than
 7 entries, also after a rollback, and never overflows. The lines are masked from 6 entries
 on, but a lead at 5 entries can still log two events in one cycle, the wake event of the
 record after its WFI and the event of an IRQ or NMI trap record in slot 1. The lead fence
-then holds the lead for a cycle and the mask has taken effect, so no event follows. A wake
-event logged at the flush is at most the 7th entry. The lead woke from a line or the NMI
-that it saw while the log held at most 5 entries, because from 6 entries on they are masked
-and a lead that has seen one is held at its WFI by the lead fence. The cycle of the WFI
-record adds at most one entry, and nothing is logged between it and the halt.
+then holds the lead for a cycle and the mask has taken effect, so no event follows.
 LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or
 not its NMI bit is set.
+
+A wake event logged at the flush is at most the 7th entry. Outside a replay the lead woke
+from a line or the NMI that it saw while the log held at most 5 entries, because from 6
+entries on they are masked and a lead that has seen one is held at its WFI by the lead
+fence. The cycle of the WFI record adds at most one entry, and nothing is logged between it
+and the halt. A replaying lead on the logged path is woken at a WFI only by the event logged
+there, so nothing is appended for it.
 
 A wake event with the NMI bit comes from a lead in its NMI handler that executes WFI while
 a second NMI is pending. The pending NMI wakes the lead, which takes no trap until its
@@ -901,7 +907,7 @@ S + 1 that created the event appeared on the lead port:
 
 - For the trailing core, d is max(u + 1, e + 2). When a replay runs in cycle e + 1
   (STATUS.REPLAY), d is max(u + 1, e + 3), where e is the cycle in which the replaying
-  lead retired S + 1 again.
+  lead retired S + 1 again, or for the first time for a wake event logged at the flush.
 - For the replaying lead, d is u + 1.
 
 The delivered record is compared with the lead's like any other, so a trailing core that
@@ -973,8 +979,8 @@ tightest case has the lead retire S and S + 1 in one cycle e and the trailing co
 in e + L - 2. Then d = e + L - 1, and S + 1 meets its cut-off in the last allowed cycle.
 
 Because a sleeping lead keeps what it has seen (see Lead presentation), the lines of a wake
-event are exactly those the lead saw in the cycle of record S + 1, also for a line that
-drops by itself before the lead reaches that boundary.
+event are exactly those the lead had seen when it committed to record S + 1, also for a
+line that drops by itself before the lead reaches that boundary.
 
 Split mode
 ~~~~~~~~~~
@@ -992,8 +998,9 @@ Rules for both cores
 - A core presents its data accesses in program order.
 - A store reaches the port after it retires, through a post-commit queue of four entries.
 - A load is presented only when the core will retire it. Its record must be admitted by the
-  fence in that cycle, and once its read is accepted the core retires that record as its
-  next load-class record before it takes any interrupt. The record is numbered at most 32
+  fence in that cycle, and once its read is presented the core retires that record as its
+  next load-class record before it takes any interrupt. No read of a record after a WFI is
+  presented before the cycle in which that WFI retires. The record is numbered at most 32
   after the last record the core has retired, so that a replay reaches every retained read
   before record E + 64 (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in
@@ -1343,8 +1350,8 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
 The replay ends early, counting one replay fault, when:
 
 - A side-effecting read does not match its retained entry.
-- The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead traps at
-  S + 1 of a wake event.
+- The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead takes an
+  IRQ or NMI trap at S + 1 of a wake event.
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
 - The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
@@ -1366,11 +1373,13 @@ leaves them in force.
 
 The replay ends normally once record E has been retired (or was already verified at the
 resume) and no retained entry or event is left. A WFI numbered E with no event ends it
-normally, because no read of a later record was accepted before the halt, so nothing the
-lead did past the WFI reached the interconnect. When a read was accepted, the wake event at
-E is in the log. The replaying lead sleeps at WFI E, is woken by step 2 of that event and
-retires E + 1, whose read is answered from its retained entry when it had been sent, and
-the trailing core gets the same event at E. At any end, the rest of both logs
+normally, because no read of a later record was presented before the halt, so nothing the
+lead did past the WFI reached the interconnect. When a read was presented, the wake event at
+E is in the log. The replaying lead sleeps at WFI E (or, when E was verified before the
+halt, resumes at E + 1 and is held there), is woken by step 2 of that event and retires
+E + 1, whose read is answered from its retained entry when it had been sent, and the
+trailing core gets the same event at E. A logged event counts as left until its record
+S + 1 has appeared on the lead port, so that replay ends with record E + 1. At any end, the rest of both logs
 is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
 is still to come stays taken until the response returns, and that response is discarded.
 Entries are reused in order, so a new side-effecting read that needs this entry waits for
@@ -1398,9 +1407,12 @@ completes the end:
    * - record E, otherwise
      - its lead cycle
      - 3
-   * - a read that takes the last retained entry after record E
+   * - a read that takes the last retained entry after record E, with no event left
      - its AR handshake
      - 3
+   * - record E + 1 of a wake event at E logged at the flush
+     - its lead cycle
+     - 4
    * - a record off the logged path
      - its lead cycle
      - 4

@@ -27,9 +27,9 @@ module tb_irq_replay;
   hlsc_rec_if lead_rec ();
   hlsc_rec_if trail_rec ();
   hlsc_verify_if verify_bus ();
+  hlsc_lead_rd_if lead_rd ();
   hlsc_fence_if fence_bus ();
   hlsc_ctl_if ctl_bus ();
-  hlsc_lead_rd_if lead_rd ();
   hlsc_fm_if fm_bus ();
   hlsc_shadow_if shadow_bus ();
   hlsc_fault_if rcv_fault ();
@@ -359,6 +359,8 @@ module tb_irq_replay;
   logic [SEQ_W-1:0] read_at;  // the load whose device reads are counted
   int device_sends;
   bit read_kept;  // its read was sent before the halt and is retained
+  bit replay_seen;
+  longint replay_fall;  // first cycle with STATUS.REPLAY low again
 
   function automatic void fail(string text);
     errors++;
@@ -384,6 +386,8 @@ module tb_irq_replay;
       replay_end_last  = lead_last;
     end
     if (rcv_bus.replay && replay_start < 0) replay_start = cycle;
+    if (replay_seen && !rcv_bus.replay && replay_fall < 0) replay_fall = cycle;
+    replay_seen = rcv_bus.replay;
     if (ctl_bus.resync_ack) begin
       resync_req = 1'b0;
       resyncs++;
@@ -447,8 +451,15 @@ module tb_irq_replay;
         retained_left = 1'b0;
       end else begin
         device_sends++;
+        if (!rcv_bus.replay) irq_in[1] = 1'b1;
       end
     end
+
+    // Line 1 rises after the lead is committed to its load, so no wake event may carry it
+    if (read_at != '1 && rcv_bus.replay && lead_irq[1]) begin
+      fail("line 1 was driven to the replaying lead");
+    end
+    if (read_at != '1 && trail_irq[1]) fail("line 1 was driven to the trailing core");
 
     // A missed read ends the replay, and the lead fence is open from the next cycle
     read_miss = 1'b0;
@@ -769,12 +780,17 @@ module tb_irq_replay;
   // halt_wake: the lead sleeps at a WFI, line 0 rises and stays high, and the record after
   // the WFI is a side-effecting load. A rollback is started a swept number of cycles after
   // the line rises, so that the halt finds the lead asleep, woken with its read sent, or
-  // past the load. Each round must end its replay without a replay fault, send the read to
-  // the device exactly once, and bring both cores past the load.
+  // past the load. Line 1 rises once the read is presented. Each round must end its replay
+  // without a replay fault, send the read to the device exactly once, bring both cores past
+  // the load, and never drive line 1 to a core through an event. STATUS.REPLAY must fall 3
+  // cycles after WFI E when the lead slept there at the halt, and 4 cycles after record
+  // E + 1 when the flush logged the wake event at E.
   task automatic case_halt_wake();
     logic [SEQ_W-1:0] base;
     int               faults_before;
     int               guard;
+    bit               woken;
+    longint           from;
     run(40);
     for (int offset = 0; offset <= 10; offset++) begin
       freeze = 1'b1;
@@ -801,7 +817,9 @@ module tb_irq_replay;
       faults_before = replay_faults;
       irq_in[0]     = 1'b1;
       run(offset);
+      replay_fall = -1;
       rollback();
+      woken = device_sends != 0;
       wait_for_replay_end(400);
       guard = 0;
       while (!(seq_before(read_at, lead_last) && seq_before(read_at, trail_last)) &&
@@ -810,7 +828,15 @@ module tb_irq_replay;
         guard++;
       end
       irq_in[0] = 1'b0;
+      irq_in[1] = 1'b0;
       if (replay_end_cycle < 0) fail($sformatf("offset %0d: the replay did not end", offset));
+      if (halt_last == base) begin
+        from = woken ? lead_cycle[int'(read_at)] + 4 : lead_cycle[int'(base)] + 3;
+        if (replay_fall != from) begin
+          fail($sformatf("offset %0d: STATUS.REPLAY fell in cycle %0d, expected %0d", offset,
+                         replay_fall, from));
+        end
+      end
       if (replay_faults != faults_before) begin
         fail($sformatf("offset %0d: %0d replay faults, expected none", offset,
                        replay_faults - faults_before));
@@ -862,6 +888,8 @@ module tb_irq_replay;
     read_at          = '1;
     device_sends     = 0;
     read_kept        = 1'b0;
+    replay_seen      = 1'b0;
+    replay_fall      = -1;
     verify_valid     = '0;
     verify_rec       = '0;
     lead             = '{next_seq: '0, wake_enabled: 1'b1, in_nmi: 1'b0, default: 0};

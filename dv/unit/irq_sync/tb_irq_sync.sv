@@ -40,9 +40,9 @@ module tb_irq_sync;
   hlsc_rec_if lead_rec ();
   hlsc_rec_if trail_rec ();
   hlsc_verify_if verify_bus ();
+  hlsc_lead_rd_if lead_rd ();
   hlsc_fence_if fence_bus ();
   hlsc_ctl_if ctl_bus ();
-  hlsc_lead_rd_if lead_rd ();
 
   logic [IRQ_EXT_W-1:0] irq_in;
   logic                 nmi_in;
