@@ -660,6 +660,78 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        store-buffer benches and the core models, regression and coverage at two jobs: 629 s
        before and 388 s after, with the same 32 legs passed and the same coverage figures
      - measured on a subset, no full ``make ci`` run
+   * - DR-haltwake-1
+     - A lead at WFI E wakes, presents the side-effecting read of E + 1 and a rollback halt
+       comes before E + 1 retires. No event is logged at E, and in the replay the lead sleeps
+       at E with masked lines while the retained entry keeps the replay from ending. Ending
+       it at E instead would send the device read a second time.
+     - high, hang
+     - A rollback flush logs a wake event at E when the lead's last record is WFI E and
+       ``s_lead_arvalid`` was high since that WFI record. The replay wakes the lead at E,
+       the retained entry answers the read, and the trailing core gets the same event.
+     - ``unit_irq_replay_halt_wake`` (halt swept across the wake, both simulators),
+       ``test_wake_review_r4``
+     - passes
+   * - DR-haltwake-2
+     - With MIE clear the lead presents the load after WFI E in the cycle before the WFI
+       retires, and the halt comes before the load retires. A flush rule that counts only
+       reads from the WFI's cycle on logs nothing, and the replay hangs as in DR-haltwake-1.
+     - high, hang
+     - The core contract forbids presenting a read of a record after a WFI before the cycle
+       in which that WFI retires. The core monitor must check this rule.
+     - core contract; the top-level core monitor does not check the rule yet
+     - open
+   * - DR-haltwake-3
+     - The read that takes the last retained entry after E ends the replay while the wake
+       event at E is still to be passed. The trailing core, asleep at E, never gets it and
+       misses the cut-off of E + 1. The end table had no row for an end at E + 1.
+     - high, false timing fault
+     - A logged event counts as left until its record S + 1 has appeared on the lead port.
+       The retained-entry row applies only with no event left, and a row gives the end at
+       record E + 1 of the flush event.
+     - ``unit_irq_replay_halt_wake`` (both cores pass E + 1 in every round, and
+       STATUS.REPLAY falls 4 cycles after record E + 1)
+     - passes
+   * - DR-haltwake-4
+     - A second rollback in a replay, with the lead woken at WFI 300 by its logged event and
+       its read presented, would append a second event at 300. The replay then stops at the
+       second entry, below ``lead_last``, and the idle rule counts a replay fault. With 7
+       entries kept the append is an 8th.
+     - high, false replay fault
+     - The flush appends only when the log holds no event at E, which is the case exactly
+       when the log's walk no longer follows the replay. A checker confirms that no kept
+       entry has the WFI's number at the append.
+     - ``a_halt_wake_once``, ``a_log_bound`` in every run of the replay benches
+     - passes
+   * - DR-haltwake-5
+     - In its NMI handler with MIE set the lead wakes on a second NMI and presents a load,
+       and line 2 rises afterwards. The wake event ORed line 2 up to the record after the
+       WFI, so in step 2 the lead (and the trailing core) took an IRQ trap where the lead had
+       retired the load.
+     - high, device read seen twice, false fault
+     - The lines and NMI of a wake event are those seen up to the first cycle after the WFI
+       record in which ``s_lead_arvalid`` is high, or up to the record after the WFI, for
+       the flush event too.
+     - ``unit_irq_replay_halt_wake`` (line 1 rises once the read is presented and must
+       reach neither core through an event)
+     - passes
+   * - DR-haltwake-6
+     - A load after WFI E answered with SLVERR retires a trap with laf set at E + 1, which is
+       the logged path, but the early-end rule read literally ended the replay at any trap
+       at S + 1 of a wake event.
+     - medium, wording
+     - The rule names an IRQ or NMI trap at S + 1 of a wake event.
+     - specification wording, the design already kept a laf trap on the path
+     - passes
+   * - DR-haltwake-7
+     - The delivery formula had no e for the flush event, whose record E + 1 never retired
+       before the halt, and the text said the lead re-executes WFI E, which it does not when
+       E was verified before the halt.
+     - low, wording
+     - e is the cycle in which the replaying lead retires E + 1 for the first time. A lead
+       resuming at E + 1 is held there until step 2.
+     - specification wording
+     - passes
    * - DR-review-1
      - A split-mode resync could wait for ever without a fault. The trailing fence closes at
        ``trail_last`` from the cycle after ``s_lead_arready`` falls, so a trailing read
@@ -746,76 +818,4 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        ``lead_irq`` and ``lead_nmi`` are low in every lockstep halt cycle after the rise.
      - ``test_rollback_rready_bound`` (line 0 held high through the halt with mie clear),
        every top-level test with a lockstep halt
-     - passes
-   * - DR-haltwake-1
-     - A lead at WFI E wakes, presents the side-effecting read of E + 1 and a rollback halt
-       comes before E + 1 retires. No event is logged at E, and in the replay the lead sleeps
-       at E with masked lines while the retained entry keeps the replay from ending. Ending
-       it at E instead would send the device read a second time.
-     - high, hang
-     - A rollback flush logs a wake event at E when the lead's last record is WFI E and
-       ``s_lead_arvalid`` was high since that WFI record. The replay wakes the lead at E,
-       the retained entry answers the read, and the trailing core gets the same event.
-     - ``unit_irq_replay_halt_wake`` (halt swept across the wake, both simulators),
-       ``test_wake_review_r4``
-     - passes
-   * - DR-haltwake-2
-     - With MIE clear the lead presents the load after WFI E in the cycle before the WFI
-       retires, and the halt comes before the load retires. A flush rule that counts only
-       reads from the WFI's cycle on logs nothing, and the replay hangs as in DR-haltwake-1.
-     - high, hang
-     - The core contract forbids presenting a read of a record after a WFI before the cycle
-       in which that WFI retires. The core monitor must check this rule.
-     - core contract; the top-level core monitor does not check the rule yet
-     - open
-   * - DR-haltwake-3
-     - The read that takes the last retained entry after E ends the replay while the wake
-       event at E is still to be passed. The trailing core, asleep at E, never gets it and
-       misses the cut-off of E + 1. The end table had no row for an end at E + 1.
-     - high, false timing fault
-     - A logged event counts as left until its record S + 1 has appeared on the lead port.
-       The retained-entry row applies only with no event left, and a row gives the end at
-       record E + 1 of the flush event.
-     - ``unit_irq_replay_halt_wake`` (both cores pass E + 1 in every round, and
-       STATUS.REPLAY falls 4 cycles after record E + 1)
-     - passes
-   * - DR-haltwake-4
-     - A second rollback in a replay, with the lead woken at WFI 300 by its logged event and
-       its read presented, would append a second event at 300. The replay then stops at the
-       second entry, below ``lead_last``, and the idle rule counts a replay fault. With 7
-       entries kept the append is an 8th.
-     - high, false replay fault
-     - The flush appends only when the log holds no event at E, which is the case exactly
-       when the log's walk no longer follows the replay. A checker confirms that no kept
-       entry has the WFI's number at the append.
-     - ``a_halt_wake_once``, ``a_log_bound`` in every run of the replay benches
-     - passes
-   * - DR-haltwake-5
-     - In its NMI handler with MIE set the lead wakes on a second NMI and presents a load,
-       and line 2 rises afterwards. The wake event ORed line 2 up to the record after the
-       WFI, so in step 2 the lead (and the trailing core) took an IRQ trap where the lead had
-       retired the load.
-     - high, device read seen twice, false fault
-     - The lines and NMI of a wake event are those seen up to the first cycle after the WFI
-       record in which ``s_lead_arvalid`` is high, or up to the record after the WFI, for
-       the flush event too.
-     - ``unit_irq_replay_halt_wake`` (line 1 rises once the read is presented and must
-       reach neither core through an event)
-     - passes
-   * - DR-haltwake-6
-     - A load after WFI E answered with SLVERR retires a trap with laf set at E + 1, which is
-       the logged path, but the early-end rule read literally ended the replay at any trap
-       at S + 1 of a wake event.
-     - medium, wording
-     - The rule names an IRQ or NMI trap at S + 1 of a wake event.
-     - specification wording, the design already kept a laf trap on the path
-     - passes
-   * - DR-haltwake-7
-     - The delivery formula had no e for the flush event, whose record E + 1 never retired
-       before the halt, and the text said the lead re-executes WFI E, which it does not when
-       E was verified before the halt.
-     - low, wording
-     - e is the cycle in which the replaying lead retires E + 1 for the first time. A lead
-       resuming at E + 1 is held there until step 2.
-     - specification wording
      - passes

@@ -1350,8 +1350,8 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
 The replay ends early, counting one replay fault, when:
 
 - A side-effecting read does not match its retained entry.
-- The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead takes an
-  IRQ or NMI trap at S + 1 of a wake event.
+- The lead's record S + 1 at an IRQ or NMI event is not that trap, or the lead takes an IRQ
+  or NMI trap at S + 1 of a wake event.
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
 - The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
