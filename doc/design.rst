@@ -455,7 +455,7 @@ record is verified and the trailing core has taken it.
 A lead can wake from a WFI and present a read before a rollback halt stops it short of the
 record after the WFI. ``lead_rd`` (``hlsc_lead_rd_if``) brings ``s_lead_arvalid`` from the
 lead port to the synchronizer, and the log registers it beside the lines, so that it lines
-up with the walk. ``read_q`` is set when a read was presented in or after the cycle of the
+up with the walk. ``read_q`` is set when a read was presented after the cycle of the
 youngest WFI record and is cleared with ``wfi_q``. From the cycle after that presentation
 the lines and the NMI are no longer ORed into ``sleep_q`` and ``sleep_nmi_q``, because the
 lead is committed to its next records by then. In the flush cycle of a rollback (flush and

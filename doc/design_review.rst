@@ -678,7 +678,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        reads from the WFI's cycle on logs nothing, and the replay hangs as in DR-haltwake-1.
      - high, hang
      - The core contract forbids presenting a read of a record after a WFI before the cycle
-       in which that WFI retires. The core monitor must check this rule.
+       after the one in which that WFI retires. The core monitor must check this rule.
      - core contract; the top-level core monitor does not check the rule yet
      - open
    * - DR-haltwake-3
@@ -731,6 +731,16 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - e is the cycle in which the replaying lead retires E + 1 for the first time. A lead
        resuming at E + 1 is held there until step 2.
      - specification wording
+     - passes
+   * - DR-haltwake-8
+     - After WFI 1 the lead retires WFI 2 and WFI 3 in one cycle, which logs two wake events,
+       and presents a read in that same cycle. At 5 entries before that cycle the log then
+       holds 7, and the flush event makes it 8, above the bound of 7.
+     - high, log bound
+     - A read of a record after a WFI is presented only from the cycle after the WFI
+       retires, when the lead fence is closed behind a cycle that logged an event, so the
+       flush event is at most the 6th entry.
+     - irq_replay proof task ``replay_log`` (``p_occupancy``, ``p_no_overflow``)
      - passes
    * - DR-review-1
      - A split-mode resync could wait for ever without a fault. The trailing fence closes at

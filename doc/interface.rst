@@ -842,7 +842,7 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
   is high, whichever comes first. Its NMI bit is set when the lead is in its NMI handler at
   the WFI and ``lead_nmi`` was high in any of those cycles.
 - wake event at E at the flush of a rollback, when the lead's last record at the halt is a
-  WFI numbered E, ``s_lead_arvalid`` was high in or after the cycle of that WFI record, and
+  WFI numbered E, ``s_lead_arvalid`` was high in a cycle after that of the WFI record, and
   the log holds no event at E. Its lines and NMI bit are formed as above.
 
 A lead that presents a read is committed to the records up to that load, because the read
@@ -863,12 +863,13 @@ then holds the lead for a cycle and the mask has taken effect, so no event follo
 LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or
 not its NMI bit is set.
 
-A wake event logged at the flush is at most the 7th entry. Outside a replay the lead woke
-from a line or the NMI that it saw while the log held at most 5 entries, because from 6
-entries on they are masked and a lead that has seen one is held at its WFI by the lead
-fence. The cycle of the WFI record adds at most one entry, and nothing is logged between it
-and the halt. A replaying lead on the logged path is woken at a WFI only by the event logged
-there, so nothing is appended for it.
+A wake event logged at the flush is at most the 6th entry. The lead presents its read in a
+cycle after its WFI record with the lead fence open. The fence is closed in the cycle after
+one that logs an event, and from 6 entries on the lines and the NMI are masked while a lead
+that has already seen one is held at its WFI, so the log held at most 5 entries when the
+read was presented. Nothing is logged between that cycle and the halt. A replaying lead on
+the logged path is woken at a WFI only by the event logged there, so nothing is appended for
+it.
 
 A wake event with the NMI bit comes from a lead in its NMI handler that executes WFI while
 a second NMI is pending. The pending NMI wakes the lead, which takes no trap until its
@@ -1000,7 +1001,7 @@ Rules for both cores
 - A load is presented only when the core will retire it. Its record must be admitted by the
   fence in that cycle, and once its read is presented the core retires that record as its
   next load-class record before it takes any interrupt. No read of a record after a WFI is
-  presented before the cycle in which that WFI retires. The record is numbered at most 32
+  presented before the cycle after the one in which that WFI retires. The record is numbered at most 32
   after the last record the core has retired, so that a replay reaches every retained read
   before record E + 64 (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in

@@ -10,6 +10,7 @@
   hlsc_rec_if lead_rec ();
   hlsc_rec_if trail_rec ();
   hlsc_verify_if verify ();
+  hlsc_lead_rd_if lead_rd ();
   hlsc_fence_if fence ();
   hlsc_ctl_if ctl ();
 
@@ -42,6 +43,7 @@
       .verify         (verify),
       .fence          (fence),
       .ctl            (ctl),
+      .lead_rd        (lead_rd),
       .lead_irq       (lead_irq),
       .lead_nmi       (lead_nmi),
       .trail_irq      (trail_irq),
@@ -119,6 +121,15 @@
       end
     end
   end
+
+  // A read belongs to a record after those of its cycle. After a WFI the lead presents one
+  // only from the cycle after the WFI record, and once it woke.
+  logic lead_awake;
+  logic read_open_q;  // a read was presented and no record has retired since
+
+  assign lead_awake = lead_count != 2'd0 ? lead_kind[lead_count==2'd2] != DRAW_WFI :
+      !asleep_q || woken_q || lead_irq != '0 || lead_nmi;
+  assign lead_rd.present = lead_read;
 
   assign lead_rec.peek_valid    = lead_valid;
   assign lead_rec.peek_rec      = lead_recs;

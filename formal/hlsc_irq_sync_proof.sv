@@ -10,6 +10,7 @@ module hlsc_irq_sync_proof
     input logic [          1:0]      lead_count,
     input logic [          1:0][1:0] lead_kind,
     input logic [          1:0][4:0] lead_cause,
+    input logic                      lead_read,     // the lead presents a read
     input logic [          1:0]      trail_count,
     input logic [          1:0]      verify_count,
     input logic                      track
@@ -107,6 +108,17 @@ module hlsc_irq_sync_proof
         trail_recs[1].seq, trail_fence_seq
     ));
     assume (in_order(ver_peek_last, trail_last_q) && in_order(trail_last_q, lead_last_q));
+    assume (!lead_read || (lead_awake && (!lead_fence_en || seq_before(
+        lead_peek_last, lead_fence_seq_q
+    ))));
+    // The lead retires the load of a presented read before it takes any interrupt
+    assume (!read_open_q || !lead_valid[0] || !(lead_kind[0] inside {DRAW_IRQ, DRAW_NMI}));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_open_q <= 1'b0;
+    else if (lead_count != 2'd0) read_open_q <= lead_read;
+    else if (lead_read) read_open_q <= 1'b1;
   end
 
   // TRACKED EVENT

@@ -71,7 +71,7 @@ module hlsc_irq_log
   logic [SEQ_W-1:0] wfi_seq_q;
   logic [IRQ_W-1:0] sleep_q;
   logic sleep_nmi_q;
-  logic read_q;  // the lead presented a read since that WFI record
+  logic read_q;  // the lead presented a read after the cycle of that WFI record
   logic [IRQ_W-1:0] lead_irq_prev_q;
   logic lead_nmi_prev_q;
   logic lead_read_prev_q;
@@ -228,7 +228,7 @@ module hlsc_irq_log
             walk_wfi_seq = r.seq;
             walk_sleep   = lead_irq_prev_q;
             walk_nmi     = lead_nmi_prev_q;
-            walk_read    = lead_read_prev_q;
+            walk_read    = 1'b0;
           end
         end
 
@@ -243,8 +243,8 @@ module hlsc_irq_log
     end
 
     // Rollback halt after the lead woke from its last WFI
-    // A read presented since the WFI record belongs to a later record, which the lead retires
-    // before any interrupt, so the lead woke there without a trap. Its wake event is logged
+    // A read presented after the cycle of the WFI record belongs to a later record, which the
+    // lead retires before any interrupt, so the lead woke there without a trap. Its wake event is logged
     // at the flush, because the replay must wake the lead at the WFI to reach that read. A
     // walk that still follows the replay has matched the WFI to its own entry.
     if (lockstep && rcv.flush && rcv.discard && !rcv.safe && walk_wfi && walk_read &&
