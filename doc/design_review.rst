@@ -669,9 +669,10 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - A rollback flush logs a wake event at E when the lead's last record is WFI E and
        ``s_lead_arvalid`` was high since that WFI record. The replay wakes the lead at E,
        the retained entry answers the read, and the trailing core gets the same event.
-     - ``unit_irq_replay_halt_wake`` (halt swept across the wake, both simulators),
-       ``test_wake_review_r4``
-     - passes
+     - ``unit_irq_replay_halt_wake`` (halt swept across the wake, both simulators);
+       ``test_wake_review_r4`` no longer hangs but fails on the reference model, which
+       still ends the replay at WFI E
+     - passes at the unit level
    * - DR-haltwake-2
      - With MIE clear the lead presents the load after WFI E in the cycle before the WFI
        retires, and the halt comes before the load retires. A flush rule that counts only

@@ -208,6 +208,10 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   a core to reach the safe state with a forwarded write open.
 - The core self-test answers halts from its own memory, so the core monitor times halts only
   in the top-level tests.
+- The core monitor does not yet check that a core presents no read of a record after a WFI
+  before the cycle after that WFI retires. The wake event that a rollback logs for a lead
+  that woke from its last WFI relies on this rule, and a core that breaks it can hang the
+  replay at that WFI.
 - On a machine shared with other work (load average 15 to 25 on 8 cores), the proof tasks
   `irq_sync deliver` and `irq_replay replay_log` reached their timeouts of 1,500 s and 600 s
   when run two at a time. Run alone they passed in 807 s and 298 s.
