@@ -1001,9 +1001,9 @@ Rules for both cores
 - A load is presented only when the core will retire it. Its record must be admitted by the
   fence in that cycle, and once its read is presented the core retires that record as its
   next load-class record before it takes any interrupt. No read of a record after a WFI is
-  presented before the cycle after the one in which that WFI retires. The record is numbered at most 32
-  after the last record the core has retired, so that a replay reaches every retained read
-  before record E + 64 (see Replay).
+  presented before the cycle after the one in which that WFI retires. The record is
+  numbered at most 32 after the last record the core has retired, so that a replay reaches
+  every retained read before record E + 64 (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in
   an earlier cycle.
 - At most 8 reads of a core are accepted and not yet retired.
@@ -1380,7 +1380,8 @@ E is in the log. The replaying lead sleeps at WFI E (or, when E was verified bef
 halt, resumes at E + 1 and is held there), is woken by step 2 of that event and retires
 E + 1, whose read is answered from its retained entry when it had been sent, and the
 trailing core gets the same event at E. A logged event counts as left until its record
-S + 1 has appeared on the lead port, so that replay ends with record E + 1. At any end, the rest of both logs
+S + 1 has appeared on the lead port, so that replay ends with record E + 1.
+At any end, the rest of both logs
 is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
 is still to come stays taken until the response returns, and that response is discarded.
 Entries are reused in order, so a new side-effecting read that needs this entry waits for
