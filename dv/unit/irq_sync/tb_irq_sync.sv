@@ -41,6 +41,7 @@ module tb_irq_sync;
   hlsc_rec_if lead_rec ();
   hlsc_rec_if trail_rec ();
   hlsc_verify_if verify_bus ();
+  hlsc_lead_rd_if lead_rd ();
   hlsc_fence_if fence_bus ();
   hlsc_ctl_if ctl_bus ();
   hlsc_trail_rd_if trail_rd ();
@@ -67,6 +68,7 @@ module tb_irq_sync;
       .verify         (verify_bus),
       .fence          (fence_bus),
       .ctl            (ctl_bus),
+      .lead_rd        (lead_rd),
       .lead_irq       (lead_irq),
       .lead_nmi       (lead_nmi),
       .trail_irq      (trail_irq),
@@ -620,6 +622,7 @@ module tb_irq_sync;
     item_t items[$];
     arch_t snaps[$];
     int    width;
+    bit    read_before;
     lead_rec.valid = '0;
     lead_rec.rec   = '0;
     for (int k = 0; k < lead_commit.size(); k++) begin
@@ -640,7 +643,9 @@ module tb_irq_sync;
     // Lead
     width = (pick(100) < lead_stall) ? 0 : 1 + pick(lead_width);
     if (lead_stop || flush || seq_load) width = 0;
+    read_before = lead.read_open;
     lead.step(lead_irq, lead_nmi, lead_fence_en, lead_fence_seq, width, items, snaps);
+    lead_rd.present = lead.read_open && !read_before;
     lead_took_nmi = 1'b0;
     foreach (items[k]) begin
       int n;
@@ -1787,6 +1792,7 @@ module tb_irq_sync;
   endtask
 
   initial begin
+    lead_rd.present = 1'b0;
     if (!$value$plusargs("lat=%d", latency)) latency = 64;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("rollback=%d", rb_period)) rb_period = 1500;
