@@ -62,8 +62,10 @@ module hlsc_irq_log
   hlsc_evt_t log_q[EVT_DEPTH];
   logic [EVT_DEPTH-1:0] log_nmi_q;  // wake event that also drives the NMI
   hlsc_evt_t window_q[WINDOW];  // copies of the entries at mptr_q and the two after it
+  logic window_load_q;  // the window is loaded from the log flops in this cycle
   ptr_t head_q;  // oldest entry, leaves at verification
   ptr_t mptr_q;  // next entry the replaying lead has not matched
+  ptr_t ahead_q;  // entries from mptr_q to the tail
   ptr_t tail_q;
   logic replay_q;
   logic [SEQ_W-1:0] end_seq_q;  // lead_last at the halt
@@ -94,7 +96,7 @@ module hlsc_irq_log
   assign prev_seq[1] = lead_rec.rec[0].seq;
 
   always_comb begin
-    for (int k = 0; k < WINDOW; k++) retained[k] = (mptr_q + ptr_t'(k)) != tail_q;
+    for (int k = 0; k < WINDOW; k++) retained[k] = ahead_q > ptr_t'(k);
   end
 
   // Lines and NMI seen since the youngest WFI record. A lead that has presented a read is
@@ -443,8 +445,10 @@ module hlsc_irq_log
       for (int i = 0; i < EVT_DEPTH; i++) log_q[i] <= '0;
       log_nmi_q <= '0;
       for (int k = 0; k < WINDOW; k++) window_q[k] <= '0;
+      window_load_q     <= 1'b0;
       head_q            <= '0;
       mptr_q            <= '0;
+      ahead_q           <= '0;
       tail_q            <= '0;
       replay_q          <= 1'b0;
       end_seq_q         <= '0;
@@ -476,19 +480,25 @@ module hlsc_irq_log
       evt_valid_q       <= append_count != '0;
       if (append_count != '0) evt_q <= append_evt[append_count[1]];
 
+      // The window of a rollback is loaded in the cycle after the flush, from the log flops
+      // that then hold the entries appended at the flush. Loading it from the log's next
+      // state was too long a path, and no lead record arrives in that halt cycle.
+      window_load_q <= rcv.flush && rcv.discard && lockstep;
+
       if (rcv.flush) begin
         // Rollback: every unverified entry is kept and replayed. Resync: the log is
         // empty by then, because every retired record has been verified.
         if (rcv.discard && lockstep) begin
           mptr_q    <= head_q;
+          ahead_q   <= count_after;
           replay_q  <= 1'b1;
           in_nmi_q  <= in_nmi_verified_next;
           end_seq_q <= lead_rec.last_seq;
           tail_q    <= tail_next;
-          for (int k = 0; k < WINDOW; k++) window_q[k] <= log_next[slot_of(head_q+ptr_t'(k))];
         end else begin
           head_q   <= tail_q;
           mptr_q   <= tail_q;
+          ahead_q  <= '0;
           replay_q <= 1'b0;
           in_nmi_q <= walk_in_nmi;
         end
@@ -500,6 +510,7 @@ module hlsc_irq_log
         head_q      <= head_next;
         tail_q      <= tail_next;
         mptr_q      <= mptr_next;
+        ahead_q     <= walk_replay ? ahead_q - ptr_t'(matched) : '0;
         replay_q    <= walk_replay;
         in_nmi_q    <= walk_in_nmi;
         wfi_q       <= walk_wfi;
@@ -507,7 +518,9 @@ module hlsc_irq_log
         sleep_q     <= walk_wfi ? walk_sleep : '0;
         sleep_nmi_q <= walk_wfi && walk_nmi;
         read_q      <= walk_wfi && walk_read;
-        for (int k = 0; k < WINDOW; k++) window_q[k] <= window_next[k];
+        for (int k = 0; k < WINDOW; k++) begin
+          window_q[k] <= window_load_q ? log_q[slot_of(mptr_q+ptr_t'(k))] : window_next[k];
+        end
       end
     end
   end

@@ -8,6 +8,8 @@ bind hlsc_irq_log hlsc_irq_log_chk #(
     .rst_n           (rst_n),
     .log_q           (log_q),
     .window_q        (window_q),
+    .window_load_q   (window_load_q),
+    .ahead_q         (ahead_q),
     .mptr_q          (mptr_q),
     .head_q          (head_q),
     .tail_q          (tail_q),

@@ -13,6 +13,8 @@ module hlsc_irq_log_chk
     input logic                  rst_n,
     input hlsc_evt_t             log_q           [EVT_DEPTH],
     input hlsc_evt_t             window_q        [   WINDOW],
+    input logic                  window_load_q,
+    input logic [     PTR_W-1:0] ahead_q,
     input logic      [PTR_W-1:0] mptr_q,
     input logic      [PTR_W-1:0] head_q,
     input logic      [PTR_W-1:0] tail_q,
@@ -35,11 +37,15 @@ module hlsc_irq_log_chk
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow);
 
+  // The count in front of the match is the distance from the match pointer to the tail
+  a_left_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_q == tail_q - mptr_q);
+
   // The flops in front of the match must hold the entries at the match pointer
   for (genvar k = 0; k < WINDOW; k++) begin : g_window
     a_window_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        replay_q && (mptr_q + PTR_W'(k)) != tail_q |->
+        replay_q && !window_load_q && (mptr_q + PTR_W'(k)) != tail_q |->
         window_q[k] == log_q[mptr_q[PTR_W-2:0] + (PTR_W-1)'(k)]);
   end
 
