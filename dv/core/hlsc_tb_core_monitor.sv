@@ -17,6 +17,7 @@ module hlsc_tb_core_monitor
     logic              error;
     logic              answered;
     logic              moved;    // a register flip came after its address
+    logic [SEQ_W-1:0]  seq;      // record the read is counted for
   } read_t;
 
   typedef struct packed {
@@ -41,12 +42,16 @@ module hlsc_tb_core_monitor
   longint unsigned  reads_done = 0;
   longint unsigned  traps = 0;
   longint unsigned  halts = 0;
+  longint unsigned  cycle = 0;  // rising edges since reset
   int unsigned      halt_cycles = 0;
   int unsigned      halt_refused = 0;  // valid R beats refused in this halt
   int unsigned      fenced_refused = 0;  // consecutive valid R beats refused while fenced
   int unsigned      fresh_stores = 0;  // stores retired in this cycle
   bit               was_halted = 0;
   bit               loaded = 0;
+  bit               wfi_now = 0;  // a WFI retired in this cycle
+  logic [SEQ_W-1:0] wfi_seq = '0;
+  logic [SEQ_W-1:0] ar_seq = '0;  // record of the read on AR
 
   read_t            reads[$];
   hlsc_tb_commit_t  stores[$];
@@ -130,6 +135,7 @@ module hlsc_tb_core_monitor
   function automatic void reset_checks();
     shadow.reset(model.knobs.reset_pc);
     next_seq       = '0;
+    cycle          = 0;
     records        = 0;
     stores_retired = 0;
     writes_done    = 0;
@@ -138,6 +144,7 @@ module hlsc_tb_core_monitor
     fenced_refused = 0;
     was_halted     = 1'b0;
     loaded         = 1'b0;
+    wfi_now        = 1'b0;
     ar_waiting     = 1'b0;
     aw_waiting     = 1'b0;
     w_waiting      = 1'b0;
@@ -224,6 +231,26 @@ module hlsc_tb_core_monitor
     end
   endfunction
 
+  // A read presented in an earlier cycle belongs to a record after every one
+  // retired since, so neither an interrupt nor a WFI may retire ahead of it.
+  function automatic void check_presented(hlsc_tb_commit_t rec);
+    logic [SEQ_W-1:0] read_seq;
+    bit               wfi;
+    wfi = !rec.trap && rec.insn == INSN_WFI;
+    if (wfi) begin
+      wfi_now = 1'b1;
+      wfi_seq = rec.seq;
+    end
+    if (reads.size() == 0 && !ar_waiting) return;
+    read_seq = reads.size() != 0 ? reads[0].seq : ar_seq;
+    if (is_interrupt_trap(rec))
+      tb_error($sformatf({"%s: interrupt record %h retired in cycle %0d, before load record ",
+                          "%h whose read was presented"}, NAME, rec.seq, cycle, read_seq));
+    if (wfi)
+      tb_error($sformatf({"%s: WFI record %h retired in cycle %0d, after the read for record ",
+                          "%h was presented"}, NAME, rec.seq, cycle, read_seq));
+  endfunction
+
   // A write that the model dropped never reaches the bus, so its store is
   // passed over in order.
   function automatic void skip_dropped_writes();
@@ -271,11 +298,18 @@ module hlsc_tb_core_monitor
       tb_error($sformatf("%s: AW changed before it was accepted", NAME));
     if (core_w && w_waiting && (!bus.m_wvalid || {bus.m_wdata, bus.m_wstrb} != w_shown))
       tb_error($sformatf("%s: W changed before it was accepted", NAME));
-    // A read is first presented only for a record its fence admits
-    if (core_ar && bus.m_arvalid && !ar_waiting && bus.fence_en &&
-        !seq_at_or_before(next_seq + SEQ_W'(reads.size()), bus.fence_seq))
-      tb_error($sformatf("%s: read of %h for record %h presented past the fence at %h", NAME,
-                         bus.m_araddr, next_seq + SEQ_W'(reads.size()), bus.fence_seq));
+    // A read is first presented only for a record its fence admits, and not in
+    // the cycle a WFI retires
+    if (core_ar && bus.m_arvalid && !ar_waiting) begin
+      ar_seq = next_seq + SEQ_W'(reads.size());
+      if (bus.fence_en && !seq_at_or_before(ar_seq, bus.fence_seq))
+        tb_error($sformatf("%s: read of %h for record %h presented past the fence at %h", NAME,
+                           bus.m_araddr, ar_seq, bus.fence_seq));
+      if (wfi_now)
+        tb_error($sformatf({"%s: read of %h for record %h presented in cycle %0d, in which ",
+                            "WFI record %h retired"}, NAME, bus.m_araddr, ar_seq, cycle,
+                           wfi_seq));
+    end
     ar_waiting = core_ar && bus.m_arvalid && !bus.m_arready;
     aw_waiting = core_w && bus.m_awvalid && !bus.m_awready;
     w_waiting  = core_w && bus.m_wvalid && !bus.m_wready;
@@ -319,7 +353,7 @@ module hlsc_tb_core_monitor
                            bus.m_araddr, next_seq + SEQ_W'(reads.size()),
                            SEQ_W'(next_seq + SEQ_W'(reads.size()) - last_before), last_before));
       reads.push_back('{addr: bus.m_araddr, size: bus.m_arsize, word: '0, error: 1'b0,
-                        answered: 1'b0, moved: 1'b0});
+                        answered: 1'b0, moved: 1'b0, seq: ar_seq});
     end
 
     // Writes, checked against the store records in order
@@ -373,7 +407,9 @@ module hlsc_tb_core_monitor
         end
       end
 
+      cycle++;
       fresh_stores = 0;
+      wfi_now      = 1'b0;
       last_before  = next_seq - 1'b1;
       if (bus.cmt_valid == 2'b10) tb_error($sformatf("%s: slot 1 retired without slot 0", NAME));
       for (int slot = 0; slot < 2; slot++) begin
@@ -391,6 +427,7 @@ module hlsc_tb_core_monitor
                              rec.seq, halt_cycles));
         apply_flips();
         if (model.true_record(records, truth)) rec = truth;
+        check_presented(rec);
         check_record(rec);
         shadow.apply(rec);
         next_seq = rec.seq + 1'b1;

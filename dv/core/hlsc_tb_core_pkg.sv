@@ -201,6 +201,7 @@ package hlsc_tb_core_pkg;
     local int unsigned       stall_left;
     local int unsigned       delay_left;
     local bit                sleeping;
+    local bit                wfi_retired;    // a WFI retired in this cycle
     local logic [SEQ_W-1:0]  last_retired;
     local longint unsigned   retired;
     local longint unsigned   stall_cycles;
@@ -517,6 +518,7 @@ package hlsc_tb_core_pkg;
       stall_left   = 0;
       delay_left   = 0;
       sleeping     = 1'b0;
+      wfi_retired  = 1'b0;
       last_retired = '1;
       retired      = 0;
       stall_cycles = 0;
@@ -798,6 +800,7 @@ package hlsc_tb_core_pkg;
       hlsc_tb_ret_e status;
       width = draw_width();
       if (halting) width = 0;
+      wfi_retired = 1'b0;
       for (int slot = 0; slot < width; slot++) begin
         status = retire_one(pins, slot);
         if (status != RET_DONE) begin
@@ -889,6 +892,9 @@ package hlsc_tb_core_pkg;
         return RET_WAIT;
 
       if (access.kind == ACC_LOAD) begin
+        // A load after a WFI that woke at once is presented from the next cycle
+        if (wfi_retired) return RET_WAIT;
+
         // The port rules let a load out once the last W beat of every older write is in
         if (store_queue.size() != 0 &&
             !(knobs.skew_channels && knobs.read_past_aw && w_count == store_queue.size()))
@@ -917,8 +923,9 @@ package hlsc_tb_core_pkg;
         end
       end
       if (!rec.trap && rec.insn == INSN_WFI) begin
-        sleeping  = 1'b1;
-        wake_wait = 0;
+        sleeping    = 1'b1;
+        wfi_retired = 1'b1;
+        wake_wait   = 0;
       end
       emit(slot, rec);
       return RET_DONE;
