@@ -681,8 +681,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - high, hang
      - The core contract forbids presenting a read of a record after a WFI before the cycle
        after the one in which that WFI retires. The core monitor must check this rule.
-     - core contract; the top-level core monitor does not check the rule yet
-     - open
+     - the core monitor checks the rule for both cores in every top-level test, and the
+       core models keep it
+     - passes
    * - DR-haltwake-3
      - The read that takes the last retained entry after E ends the replay while the wake
        event at E is still to be passed. The trailing core, asleep at E, never gets it and
@@ -951,8 +952,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        consecutive lead cycles), and no trailing core can then retire the WFI by its bound at
        L = 8 to 10.
      - low, documented limit
-     - No design change. The cut-off paragraph lists the pattern, and says that a lead that
-       reads past no WFI gets an ordinary answer at least five cycles after the WFI, which is
-       in time. The README lists it among the known issues.
-     - none, outside the stated bounds
+     - No design change. The core contract now forbids a read of a record after a WFI
+       before the cycle after that WFI retires (DR-haltwake-2), so an ordinary answer comes
+       in time. The cut-off paragraph lists what is left, a read of illegal form answered in
+       the second cycle, and the README lists it among the known issues.
+     - core monitor check of the contract rule in every top-level test
      - documented

@@ -657,11 +657,10 @@ R beat:
 - A trailing core retires a WFI no earlier than five cycles after the lead retired the last
   load-class record before it. A wake event whose load-class record comes in the last two
   rows of the table therefore needs e at least 11 - L cycles after that earlier load (12 - L
-  for the last row). A lead that sends the read of a record after a WFI no earlier than the
-  cycle in which it retires the WFI gets an ordinary answer no earlier than five cycles later,
-  which is in time. A lead that reads past a WFI, or whose read has an illegal form and is
-  answered in the second cycle, can log such a wake event too soon at L = 8 to 10, for example
-  with a load, the WFI and a load in two consecutive lead cycles.
+  for the last row). The core contract lets a lead present the read of a record after a WFI
+  no earlier than the cycle after it retires the WFI, so an ordinary answer comes no earlier
+  than six cycles after the WFI, which is in time. A lead whose read has an illegal form and
+  is answered in the second cycle can still log such a wake event too soon at L = 8 to 10.
 
 Outcomes, checked in this order for each record:
 

@@ -214,10 +214,6 @@ first.
   a core to reach the safe state with a forwarded write open.
 - The core self-test answers halts from its own memory, so the core monitor times halts only
   in the top-level tests.
-- The core monitor does not yet check that a core presents no read of a record after a WFI
-  before the cycle after that WFI retires. The wake event that a rollback logs for a lead
-  that woke from its last WFI relies on this rule, and a core that breaks it can hang the
-  replay at that WFI.
 - On a machine shared with other work (load average 15 to 25 on 8 cores), the proof tasks
   `irq_sync deliver` and `irq_replay replay_log` reached their timeouts of 1,500 s and 600 s
   when run two at a time. Run alone they passed in 807 s and 298 s.
@@ -245,8 +241,9 @@ first.
   cut-off at L = 8 to 12 when the lead retires more than m + L - 6 load-class records in m
   consecutive cycles, for example six in three cycles at L = 8. `test_open_reads_l8`, whose
   trailing core also drops RREADY, has the lead retire one record a cycle. At L = 8 to 10 a
-  lead that reads past a WFI can log a wake event with a load-class next record too soon
-  after an earlier load for any trailing core. The lead is held for five cycles after every
+  lead whose read after a WFI has an illegal form, and so is answered in the second cycle,
+  can log a wake event with a load-class next record too soon after an earlier load for any
+  trailing core. The lead is held for five cycles after every
   record that logs an event, which a lead taking events back to back pays for.
 - No top-level test has a replayed device read that misses its retained entry while it
   waits on ARREADY with an event pending, because the lead must retire the read before it
