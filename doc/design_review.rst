@@ -670,10 +670,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - A rollback flush logs a wake event at E when the lead's last record is WFI E and
        ``s_lead_arvalid`` was high since that WFI record. The replay wakes the lead at E,
        the retained entry answers the read, and the trailing core gets the same event.
-     - ``unit_irq_replay_halt_wake`` (halt swept across the wake, both simulators);
-       ``test_wake_review_r4`` no longer hangs but fails on the reference model, which
-       still ends the replay at WFI E
-     - passes at the unit level
+     - ``unit_irq_replay_halt_wake`` (halt swept across the wake, both simulators),
+       ``test_wake_review_r4`` (both simulators)
+     - passes
    * - DR-haltwake-2
      - With MIE clear the lead presents the load after WFI E in the cycle before the WFI
        retires, and the halt comes before the load retires. A flush rule that counts only
@@ -924,9 +923,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        answer of a retained read, in the second cycle after its AR handshake at the earliest.
      - ``unit_irq_replay_*``, ``unit_irq_sync_rollback``, ``unit_irq_sync_reads8`` (both
        simulators), checker ``a_evt_hold_at_event``. ``test_wake_review_r4`` does not reach
-       the case: its fault leaves no event in the log, and the replay that follows does not
-       end, on this design and on the one before the hold change alike.
-     - unit tests pass, top-level test fails
+       the case, because its fault leaves no event in the log and its replay has only the
+       wake event logged at the flush.
+     - passes at the unit level
    * - DR-cutoff-7
      - The replay ended early when "the lead traps at S + 1 of a wake event". Read literally, an
        exception at S + 1 after a WFI (a load access fault or ECALL) would end the replay and

@@ -210,6 +210,7 @@ typedef struct {
   int64_t trail_r;    /* cycle trailing record S + 1 appeared, -1 until then */
   int64_t trail_e;    /* e for the trailing core, -1 until the lead retired S + 1 */
   int trail_e_add;    /* 2, or 3 when a replay ran in cycle e + 1 */
+  int at_flush;       /* wake event logged at a rollback flush */
   int lead_replay;    /* still to be delivered to the lead in a replay */
   int64_t lead_u;
   int64_t lead_step1;
@@ -424,6 +425,9 @@ static struct {
   int64_t lead_wfi_cycle;
   uint32_t lead_irq_or;
   int lead_nmi_or;
+  uint32_t wake_irq_or;      /* lines of its wake event, up to its first read */
+  int wake_nmi_or;
+  int wake_read_seen;        /* the lead presented a read after its WFI record */
   int lead_kept;             /* woken lead keeps its lines and NMI until its next boundary */
   uint32_t lead_kept_irq;
   int lead_kept_nmi;
@@ -433,6 +437,9 @@ static struct {
   int lead_wfi_nmi_active;   /* and was at its last WFI */
   int64_t events_logged;
   int64_t event_pairs;       /* lead cycles that logged two events */
+  int64_t flush_wakes;       /* wake events logged at a rollback flush */
+  int64_t flush_wakes_lead;  /* taken by the replaying lead */
+  int64_t flush_wakes_trail; /* taken by the trailing core */
   int64_t events_delivered;
 
   /* Interrupt inputs and presentation */
@@ -1959,6 +1966,7 @@ static void trail_read_step3(void) {
     trace("trailing read in step 2 of the event at %04x", ev->seq);
     ev->trail_done = 1;
     m.events_delivered++;
+    if (ev->at_flush) m.flush_wakes_trail++;
     return;
   }
 }
@@ -2228,6 +2236,17 @@ static void start_halt(void) {
   sb_discard_unverified();
 }
 
+/* A lead that presented a read after its last WFI woke there, and the replay must wake it
+   at E again. The flush ends in the cycle before the first load cycle. */
+static void flush_wake_event(void) {
+  if (m.halt.kind != HALT_ROLLBACK || !lockstep()) return;
+  if (!m.lead_wfi_valid || !m.wake_read_seen || m.lead_wfi_seq != m.halt.lead_close) return;
+  if (event_at(m.lead_wfi_seq) >= 0) return;
+  event_log(m.lead_wfi_seq, EVT_WAKE, m.wake_irq_or, m.wake_nmi_or && m.lead_wfi_nmi_active);
+  m.evt[m.evt_count - 1].at_flush = 1;
+  m.flush_wakes++;
+}
+
 static void halt_cycle(void) {
   int both = m.halted_in[0] && m.halted_in[1];
   int same = m.sl_valid[0] == m.sl_valid[1];
@@ -2257,6 +2276,7 @@ static void halt_cycle(void) {
     if (m.halt.kind == HALT_SAFE) error(REF_CAT_STATE, "state load in the safe state");
     if (m.halt.load_start < 0) {
       m.halt.load_start = m.cycle;
+      flush_wake_event();
       m.halt.new_mode = (int)m.ctrl_mode;
       m.halt.new_latency = (int)m.latency_reg;
       if (m.halt.both_halted < 0 || m.cycle <= m.halt.both_halted)
@@ -2450,6 +2470,7 @@ static void replay_record(const rec_t *r) {
       return;
     }
     if (is_nmi) m.replay_nmi_repeat = 1;
+    if (ev->at_flush) m.flush_wakes_lead++;
     m.replay_hold_from = m.cycle;
 
     /* The record that completes one event can be S of the next */
@@ -2912,7 +2933,7 @@ static void lead_record(rec_t r) {
     } else if (is_nmi) {
       event_log((uint16_t)(r.seq - 1u), EVT_NMI, 0, 0);
     } else if (m.lead_wfi_valid && r.seq == (uint16_t)(m.lead_wfi_seq + 1u)) {
-      event_log(m.lead_wfi_seq, EVT_WAKE, m.lead_irq_or, m.lead_nmi_or && m.lead_wfi_nmi_active);
+      event_log(m.lead_wfi_seq, EVT_WAKE, m.wake_irq_or, m.wake_nmi_or && m.lead_wfi_nmi_active);
     }
   }
   if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) {
@@ -2934,6 +2955,9 @@ static void lead_record(rec_t r) {
     m.lead_wfi_cycle = m.cycle;
     m.lead_irq_or = m.core_irq[0];
     m.lead_nmi_or = m.core_nmi[0];
+    m.wake_irq_or = m.core_irq[0];
+    m.wake_nmi_or = m.core_nmi[0];
+    m.wake_read_seen = 0;
     m.lead_wfi_nmi_active = m.lead_nmi_active;
   } else {
     m.lead_wfi_valid = 0;
@@ -2982,6 +3006,7 @@ static void trail_record(rec_t r) {
     ev->trail_r = m.cycle;
     ev->trail_done = 1;
     m.events_delivered++;
+    if (ev->at_flush) m.flush_wakes_trail++;
   }
 }
 
@@ -3400,6 +3425,11 @@ void hlsc_ref_end(int64_t cycle) {
     m.lead_irq_or |= m.core_irq[0];
     m.lead_nmi_or |= m.core_nmi[0];
   }
+  if (m.lead_wfi_valid && !m.wake_read_seen) {
+    m.wake_irq_or |= m.core_irq[0];
+    m.wake_nmi_or |= m.core_nmi[0];
+    m.wake_read_seen = m.l_arvalid;
+  }
 
   /* Safe state and halts */
   if (m.prev_safe && !m.safe_state) error(REF_CAT_OUTCOME, "safe_state fell before reset");
@@ -3490,8 +3520,10 @@ void hlsc_ref_end(int64_t cycle) {
   for (int s = 0; s < 2; s++)
     if (now_obs.commit_valid[1][s]) trail_record(now_obs.commit[1][s]);
 
+  /* STATUS.REPLAY stays high for at least a cycle after the record that ends the replay */
   for (int i = 0; i < m.evt_count; i++)
-    if (m.evt[i].trail_e == cycle) m.evt[i].trail_e_add = m.replay ? 3 : 2;
+    if (m.evt[i].trail_e == cycle)
+      m.evt[i].trail_e_add = m.replay || m.replay_end_at == cycle ? 3 : 2;
 
   /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2 */
   if (m.replay && !in_halt()) {
@@ -3681,6 +3713,9 @@ int64_t hlsc_ref_count(int what) {
   case REF_N_MAX_LAG: return m.max_lag;
   case REF_N_HALT_MASKED_LINES: return m.halt_masked_lines;
   case REF_N_NMI_EDGES: return m.nmi_edges;
+  case REF_N_FLUSH_WAKES: return m.flush_wakes;
+  case REF_N_FLUSH_WAKES_LEAD: return m.flush_wakes_lead;
+  case REF_N_FLUSH_WAKES_TRAIL: return m.flush_wakes_trail;
   case REF_N_SB_USED: return sb_occupancy();
   case REF_N_SPLIT_READS: return m.sp.reads;
   case REF_N_SPLIT_READ_ANSWERS: return m.sp.read_answers;

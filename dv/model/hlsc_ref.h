@@ -151,6 +151,9 @@ enum hlsc_ref_counter {
   REF_N_EVENT_PAIRS,            /* lead cycles that logged two events */
   REF_N_HALT_MASKED_LINES,      /* lockstep halt cycles with a line held high at irq_in */
   REF_N_NMI_EDGES,              /* rising edges of nmi_in */
+  REF_N_FLUSH_WAKES,            /* wake events logged at a rollback flush */
+  REF_N_FLUSH_WAKES_LEAD,       /* of those, taken by the replaying lead */
+  REF_N_FLUSH_WAKES_TRAIL,      /* of those, taken by the trailing core */
   REF_N_COUNT
 };
 

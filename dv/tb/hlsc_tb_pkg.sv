@@ -139,7 +139,10 @@ package hlsc_tb_pkg;
     N_DISCARDED,
     N_EVENT_PAIRS,
     N_HALT_MASKED_LINES,
-    N_NMI_EDGES
+    N_NMI_EDGES,
+    N_FLUSH_WAKES,
+    N_FLUSH_WAKES_LEAD,
+    N_FLUSH_WAKES_TRAIL
   } counter_e;
 
   // INTERRUPT STIMULUS

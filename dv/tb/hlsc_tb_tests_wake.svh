@@ -407,20 +407,36 @@
                                                           model_count(N_EVENTS), turns));
     if (kind == REVIEW_R4) begin
       logic [31:0] value;
+      int unsigned status_reads;
       expect_first_fault(FSRC_COMPARE);
       expect_that(model_count(N_FAULTS) == 1 && model_count(N_ROLLBACKS) == 1 && !safe_state,
                   $sformatf("%0d faults, %0d rollbacks, safe state %0b after one injected fault",
                             model_count(N_FAULTS), model_count(N_ROLLBACKS), safe_state));
-      expect_that(model_count(N_RB_EVENTS) >= 1,
-                  $sformatf("%0d events in the log at the fault, the replay needs one",
-                            model_count(N_RB_EVENTS)));
+      expect_that(model_count(N_REPLAY_FAULTS) == 0,
+                  $sformatf("%0d replay faults", model_count(N_REPLAY_FAULTS)));
+
+      // The lead had woken from its last WFI and presented its read at the halt
+      expect_that(model_count(N_FLUSH_WAKES) == 1,
+                  $sformatf("%0d wake events logged at the flush, the case needs one",
+                            model_count(N_FLUSH_WAKES)));
+      expect_that(model_count(N_FLUSH_WAKES_LEAD) == 1 && model_count(N_FLUSH_WAKES_TRAIL) == 1,
+                  $sformatf("flush wake event taken %0d times by the replaying lead, %0d by the trailing core",
+                            model_count(N_FLUSH_WAKES_LEAD), model_count(N_FLUSH_WAKES_TRAIL)));
+
+      // Every status read reaches the device once, the replayed one included
+      status_reads = 0;
+      foreach (mem.dev_events[i])
+        if (!mem.dev_events[i].write && (mem.dev_events[i].addr & ~32'd3) == DEV_STATUS)
+          status_reads++;
+      expect_that(status_reads == turns, $sformatf("%0d device status reads for %0d turns",
+                                                   status_reads, turns));
       for (int source = 0; source < NUM_FSRC; source++) begin
         reg_read(REG_BUCKET_BASE + 12'(4 * source), value);
         if (source != int'(FSRC_COMPARE))
           expect_that(value == 0, $sformatf("fault counter %0d holds %0d", source, value));
       end
-      notes.push_back($sformatf("fault at %04x, %0d events in the log at the fault", target,
-                                model_count(N_RB_EVENTS)));
+      notes.push_back($sformatf("fault at %04x, %0d events in the log at the fault, %0d logged at the flush",
+                                target, model_count(N_RB_EVENTS), model_count(N_FLUSH_WAKES)));
     end else begin
       expect_clean_status();
       expect_no_fault();

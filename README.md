@@ -199,10 +199,6 @@ first.
 
 ### Lockstep subsystem
 
-- `test_wake_review_r4` hangs. A lead that has retired a WFI and had a side-effecting read
-  of the next record sent before a rollback halt sleeps at that WFI in the replay with its
-  lines masked, because no wake event was logged and the retained read keeps the replay
-  from ending.
 - A fault in the last cycle of a resync drain cannot be reached at the top level, because a
   wrong trailing read issued after the trailing core's last retirement waits for a
   load-queue entry that no lead read fills. `unit_recovery_drain_fault` and the recovery
