@@ -51,13 +51,13 @@ Synthesis does not time hold.
    * - Figure
      - Value
    * - Cells (registers)
-     - 159,610 (28,438)
+     - 159,726 (28,435)
    * - Area, cells and macros
-     - 31,919 um2
+     - 31,963 um2
    * - Register-file macros
      - 36
    * - Worst negative slack
-     - 0 ps (worst slack +31.0 ps)
+     - 0 ps (worst slack +12.1 ps)
    * - Total negative slack
      - 0 ps
    * - Failing endpoints
@@ -71,7 +71,7 @@ storage is in flops.
 A unit's worst slack is that of the worst path ending on one of its registers or macro
 pins. Paths that start in another unit are counted where they end.
 
-.. list-table:: Units, measured by ``make synth`` before the split-mode drain and the recovery changes
+.. list-table:: Units, measured by ``make synth`` on the current RTL
    :header-rows: 1
 
    * - Unit
@@ -81,88 +81,88 @@ pins. Paths that start in another unit are counted where they end.
      - Worst slack (ps)
      - Worst path
    * - ``u_trace_lead``
-     - 2,151
-     - 287.7
+     - 2,118
+     - 285.7
      - 0
-     - 912.1
+     - 909.0
      - ``lead_cmt_valid`` to ``next_seq_q``
    * - ``u_trace_trail``
-     - 2,092
-     - 284.0
+     - 2,107
+     - 285.0
      - 0
-     - 777.6
-     - ``trail_cmt_trap`` to ``rec_q``
+     - 978.8
+     - ``trail_cmt_valid`` to ``next_seq_q``
    * - ``u_fifo_lead``
-     - 11,615
-     - 6,181.1
+     - 11,579
+     - 6,165.5
      - 16
-     - 648.0
-     - trailing FIFO ``fetch_forward_q`` to ``count_q``
+     - 358.3
+     - lead FIFO ``stage_count_q`` to ``stage_q``
    * - ``u_fifo_trail``
-     - 11,696
-     - 6,169.0
+     - 11,487
+     - 6,155.2
      - 16
-     - 583.6
-     - ``fetch_forward_q`` to ``count_q``
+     - 399.2
+     - lead FIFO ``stage_count_q`` to ``count_q``
    * - ``u_compare``
-     - 2,905
-     - 411.3
+     - 3,042
+     - 417.4
      - 0
-     - 968.0
-     - trailing FIFO ``fetch_forward_q`` to ``fault_info_q``
+     - 575.3
+     - lead FIFO ``stage_count_q`` to ``fault_info_q``
    * - ``u_store_buf``
-     - 89,096
-     - 11,945.3
+     - 89,495
+     - 12,010.0
      - 0
-     - 302.2
-     - trailing write capture ``aw_rd_q`` to ``issue_bad_q``
+     - 142.6
+     - lead FIFO ``stage_count_q`` through the compare to ``ver_q``
    * - ``u_lead_port``
-     - 7,959
-     - 1,094.0
+     - 7,937
+     - 1,091.1
      - 0
-     - 114.0
-     - ``s_lead_araddr`` to ``u_rd.slot_data``
+     - 233.4
+     - ``lead_cmt_valid`` to the read slot's ``r_beats_q``
    * - ``u_load_repl``
-     - 11,574
-     - 2,741.2
+     - 11,570
+     - 2,740.7
      - 4
-     - 126.6
-     - ``s_lead_araddr`` to ``u_log.sent_q``
+     - 12.1
+     - ``s_lead_araddr`` to the retained log's ``lq_idx_q``
    * - ``u_axi_mux``
-     - 3,638
-     - 545.4
+     - 3,689
+     - 551.2
      - 0
-     - 238.1
-     - ``s_lead_araddr`` to ``u_ar_skid.skid_q``
+     - 355.9
+     - ``lead_cmt_valid`` to the AR skid register
    * - ``u_irq_sync``
-     - 3,766
-     - 487.6
+     - 4,066
+     - 522.5
      - 0
-     - 142.4
-     - lead trace ``rec_q`` to ``log_q``
+     - 65.5
+     - ``lead_cmt_insn`` to ``trail_fence_seq_q``
    * - ``u_checkpoint``
-     - 6,301
-     - 928.3
+     - 6,288
+     - 928.2
      - 0
-     - 1042.1
-     - register file ``mode_act_q`` to ``pc_q``
+     - 1137.5
+     - ``mode_act_q`` of the registers to ``pc_q``
    * - ``u_recovery``
-     - 1,197
-     - 147.9
+     - 1,210
+     - 148.3
      - 0
-     - 61.7
-     - lead trace ``rec_q`` to ``fence_seq_q``
+     - 49.0
+     - ``lead_cmt_insn`` through the interrupt synchronizer to ``fence_seq_q``
    * - ``u_fault_mgr``
-     - 1,877
-     - 217.5
+     - 1,887
+     - 217.7
      - 0
-     - 1158.4
+     - 1026.4
      - ``apb_paddr`` to ``ff_q``
    * - ``u_regs``
-     - 3,255
-     - 449.1
+     - 3,247
+     - 444.6
      - 0
-     - 684.7
+     - 610.8
      - ``s_lead_araddr`` to ``stat_stall_q``
 
 Paths fixed
@@ -190,28 +190,32 @@ Paths fixed
   replicator to it (+332.6 ps). The lead port now makes that choice itself from registered
   flags of the log, so a response that arrives in the cycle of the miss is used one cycle
   later.
+- ``u_irq_sync``, the replay match window: at a rollback flush the window was loaded from
+  the log's next state, behind the walk of the lead records and the wake event that a flush
+  can append, and every walk began with an add and a compare of the match pointer against
+  the tail. The whole design missed the clock by 190.2 ps into the window registers, and by
+  70.9 ps into the recovery sequencer's fence number through the walk. The window is now
+  loaded from the log flops in the cycle after the flush, a halt cycle in which no lead
+  record arrives, and a register counts the entries from the match pointer to the tail.
 
 Paths that miss
 ---------------
 
 None. The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths
-from the replay match pointer through the log walk to the trailing outputs. The log entries
-at the match pointer are now prefetched into a three-entry window register, so the trailing
-side reads flops only.
+from the replay match pointer through the log walk to the trailing outputs, and by 190.2 ps
+in another (see above). The log entries at the match pointer are prefetched into a
+three-entry window register, so the trailing side reads flops only.
 
 The closest path of the whole design now runs from ``s_lead_araddr`` through the lead port
-into the retained-read index registers of the load replicator's log, at 31.0 ps. In the
-build before the split-mode drain and the recovery changes it kept more than 100 ps, and the
-closest path ran from the lead trace's record register through the interrupt synchronizer
-to the recovery sequencer's fence number, at 61.7 ps. Synthesis gives up time that a path does not need for area, so the slack of
-paths that are not the worst one moves between builds. The next unit is the lead port, at
-114.0 ps on its read slot data from ``s_lead_araddr``.
+into the retained-read index registers of the load replicator's log, at 12.1 ps. The next
+units are the recovery sequencer at 49.0 ps, on the fence number from the lead trace through
+the interrupt synchronizer, and the interrupt synchronizer at 65.5 ps. Synthesis gives up
+time that a path does not need for area, so the slack of paths that are not the worst one
+moves between builds, by up to some 150 ps in units whose sources did not change.
 
 Synthesis also estimates the layout of the whole design (wires, clock tree and port
-buffers). By that estimate the design keeps 91 ps on the current RTL. In the build before it
-kept 14.6 ps, on the register-to-port path from the trailing write capture in the load
-replicator to ``s_trail_wready``. Before the trailing
-read stage it kept 7.5 ps, on the path from ``lead_cmt_valid`` to ``s_trail_arready``.
+buffers). By that estimate the design keeps 9 ps on the current RTL, on a path from the lead
+FIFO into the store buffer's ready count.
 
 Port-to-port paths
 ------------------
@@ -232,30 +236,30 @@ paths that remain are these. Depth counts cells, slack is that of the worst bit.
    * - ``apb_psel``, ``apb_penable``
      - ``apb_prdata``
      - 3
-     - 866.5
+     - 877.2
      - The register file answers without wait states, so the read data of the access phase
        is gated by its own select and enable. Only ``u_regs``.
    * - ``apb_psel``, ``apb_penable``
      - ``apb_pslverr``
      - 2
-     - 1045.3
+     - 1019.8
      - As above.
    * - ``s_lead_araddr``
      - ``s_lead_arready``
-     - 19
-     - 318.4
+     - 20
+     - 217.4
      - A side-effecting read needs a free retained entry, and in a replay a read that
        matches its retained entry needs none, so acceptance depends on the region match and
        the replay match of the address. Only ``u_lead_port``.
    * - ``s_lead_arsize``
      - ``s_lead_arready``
      - 13
-     - 498.0
+     - 531.5
      - As above, through the legality and replay match of the size. Only ``u_lead_port``.
    * - ``s_lead_arlen``
      - ``s_lead_arready``
-     - 12
-     - 548.8
+     - 14
+     - 501.6
      - As above, through the legality and replay match of the length. Only ``u_lead_port``.
    * - ``rst_n``
      - every valid and ready output, ``s_lead_bid`` and the trailing R and B payload
@@ -323,7 +327,7 @@ The other outputs carry payload (read data, state-load index and data, IDs, addr
 lengths, responses, ``wlast`` and ``rlast``). Those with a reset value are checked against it
 in reset, and after reset they may be unknown.
 
-.. list-table:: Results of ``make gls`` on the netlist of 159,126 cells
+.. list-table:: Results of ``make gls`` on the netlist of 159,726 cells of the current RTL
    :header-rows: 1
 
    * - Run
@@ -333,7 +337,7 @@ in reset, and after reset they may be unknown.
    * - ``test_rollback_time``, seed 31
      - Passed. 41,092 cycles, 6 faults injected, 6 rollbacks with state loads.
    * - ``test_regs``, seed 16
-     - Passed. 10,266 cycles, register reads and writes over APB.
+     - Passed. 10,269 cycles, register reads and writes over APB.
    * - Reset check, ``rst_n`` low for one rising edge
      - Passed, no output unknown.
    * - Reset check, eight rising edges
@@ -371,7 +375,7 @@ an undecided proof, a refused input or a missing netlist fails the target.
   the configuration that the top gives it, with a budget of 7,200 s.
 - ``make equiv-routed-<module>`` and ``make equiv-synth-<module>`` run one unit.
 
-.. list-table:: Units synthesized alone, measured by ``make equiv-synth-<unit>``
+.. list-table:: Units synthesized alone, measured by ``make equiv-synth``
    :header-rows: 1
 
    * - Unit
@@ -382,111 +386,104 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - Time (s)
      - Result
    * - ``hlsc_trace_in``
-     - 2,092
+     - 2,089
      - 478, 444
      - 924
      - 0
-     - 9
+     - 3
      - proved
    * - ``hlsc_rec_fifo``
-     - 11,494
+     - 11,506
      - 2,270, 2,270
      - 457
      - 2,336
-     - 16
+     - 7
      - proved
    * - ``hlsc_compare``
-     - 2,858
-     - 567, 566
+     - 2,894
+     - 554, 553
      - 530
      - 0
-     - 12
+     - 4
      - proved
    * - ``hlsc_lead_port``
-     - 7,849
+     - 7,823
      - 1,744, 1,713
-     - 400
+     - 401
      - 0
-     - 23
+     - 6
      - proved
    * - ``hlsc_load_repl``
-     - 11,316
-     - 2,870, 2,870
-     - 434
+     - 11,341
+     - 2,871, 2,871
+     - 437
      - 584
-     - 20
+     - 6
      - proved
    * - ``hlsc_axi_mux``
-     - 3,658
-     - 1,038, 1,036
+     - 3,655
+     - 1,048, 1,046
      - 356
      - 0
      - 4
      - proved
    * - ``hlsc_irq_sync``
-     - 3,840
-     - 414, 414
+     - 3,970
+     - 426, 426
      - 72
      - 0
-     - 6
+     - 7
      - proved
    * - ``hlsc_checkpoint``
-     - 6,129
+     - 6,133
      - 1,282, 1,281
      - 96
      - 0
-     - 19
+     - 6
      - proved
    * - ``hlsc_recovery``
      - 1,130
      - 226, 214
      - 296
      - 0
-     - 2
+     - 3
      - proved
    * - ``hlsc_fault_mgr``
-     - 1,836
+     - 1,869
      - 239, 239
      - 126
      - 0
      - 4
      - proved
    * - ``hlsc_regs``
-     - 3,227
-     - 732, 731
-     - 502
+     - 3,225
+     - 719, 718
+     - 489
      - 0
-     - 10
+     - 4
      - proved
    * - ``hlsc_store_buf`` (80 entries)
-     - 38,082
+     - 38,109
      - 6,645, 6,632
      - 326
      - 0
-     - 47
+     - 35
      - proved
 
 Times are wall-clock times on a shared machine, with two threads for each proof. The
-register counts differ where synthesis merged registers or found them constant. The rows of
-the lead port, the load replicator and the recovery unit were measured on the current RTL.
-The other rows are
-from earlier runs, and their units' synthesized sources have not changed since. The store
-buffer at its full size of 176 entries (89,673 cells, 13,959 and 13,945 registers) also
-proved, in 74 s and 1.8 GB, with ``make equiv-synth-hlsc_store_buf
-PNR_PARAMS_hlsc_store_buf=``.
+register counts differ where synthesis merged registers or found them constant. Every row
+comes from one ``make equiv-synth`` over all twelve units on the current RTL. The store
+buffer at its full size of 176 entries also proved in an earlier run, with ``make
+equiv-synth-hlsc_store_buf PNR_PARAMS_hlsc_store_buf=``, and was not proved again.
 
-``make equiv-top`` proved the whole netlist of 159,126 cells equal to the current RTL in
-840 s and 1.8 GB, with 606 outputs, 28,556 and 28,438 registers, and 36 macros (5,256 pins)
-compared. The run was on a machine shared with other heavy jobs, and earlier runs on
-previous RTL took 1,259 s and 2,973 s there.
+``make equiv-top`` proved the whole netlist of ``make synth`` (159,726 cells) equal to the
+current RTL in 637 s and 2.2 GB, with 606 outputs, 28,553 and 28,435 registers, and 36
+macros (5,256 pins) compared.
 
-The routed netlists of the two units that were laid out again (see Layout) were proved equal
-to the current RTL with ``make equiv-routed-<unit>``, and ``syn/equiv_summary.sh`` on the two
-reported both proved, the load replicator with its register files compared at their 584
-pins. The proofs took 10 s and 8 s. The recovery unit was laid out again on the current RTL
-and its routed netlist proved in 2 s. The other nine routed netlists were proved by earlier
-runs on the same synthesized sources, the record FIFO with 2,336 register-file pins.
-``make equiv`` over all twelve was not run again.
+``make equiv`` proved the routed netlists of all twelve units of the layout below equal to
+the current RTL, and ``syn/equiv_summary.sh`` reported 12 proved. Each proof took 3 to 33 s,
+the record FIFO with its 2,336 register-file pins and the load replicator with its 584
+compared at the pins.
 
 Layout
 ------
@@ -517,7 +514,7 @@ maximum delay, every net of two or more pins has wires, the router reports no vi
 and the setup and hold slacks at both corners are zero or more. The report script fails on
 any miss, on a missing report and on a figure that it cannot read.
 
-.. list-table:: Layout of each unit, measured by ``make pnr-<unit>``
+.. list-table:: Layout of each unit, measured by ``make pnr``
    :header-rows: 1
 
    * - Unit
@@ -531,148 +528,136 @@ any miss, on a missing report and on a figure that it cannot read.
      - Routed nets (unrouted)
      - Router violations
    * - ``hlsc_trace_in``
-     - 2,092
-     - 3,819
-     - 413.2
-     - 407.9
-     - 15.2
-     - 784.5
-     - 14.3
-     - 4,544 (0)
+     - 2,089
+     - 3,781
+     - 409.6
+     - 420.6
+     - 11.5
+     - 788.9
+     - 12.4
+     - 4,506 (0)
      - 0
    * - ``hlsc_rec_fifo``
-     - 11,494
-     - 21,094
-     - 7,062.7
-     - 622.3
-     - 69.6
-     - 908.8
-     - 18.2
-     - 22,453 (0)
+     - 11,506
+     - 21,100
+     - 7063.0
+     - 606.2
+     - 61.6
+     - 906.2
+     - 12.7
+     - 22,459 (0)
      - 0
    * - ``hlsc_compare``
-     - 2,858
-     - 5,404
-     - 597.7
-     - 421.9
-     - 20.3
-     - 779.9
-     - 16.7
-     - 6,476 (0)
+     - 2,894
+     - 5,327
+     - 589.9
+     - 109.3
+     - 17.4
+     - 644.7
+     - 15.5
+     - 6,403 (0)
      - 0
    * - ``hlsc_lead_port``
-     - 7,849
-     - 9,641
-     - 1,231.6
-     - 274.9
-     - 25.3
-     - 729.6
-     - 8.4
-     - 10,289 (0)
+     - 7,823
+     - 9,758
+     - 1240.6
+     - 278.6
+     - 36.0
+     - 732.4
+     - 8.6
+     - 10,407 (0)
      - 0
    * - ``hlsc_load_repl``
-     - 11,316
-     - 16,701
-     - 3,209.6
-     - 291.4
-     - 55.6
-     - 744.9
-     - 14.3
-     - 17,371 (0)
+     - 11,341
+     - 16,886
+     - 3227.6
+     - 257.1
+     - 44.8
+     - 726.4
+     - 12.2
+     - 17,556 (0)
      - 0
    * - ``hlsc_axi_mux``
-     - 3,658
-     - 5,169
-     - 664.6
-     - 727.3
-     - 23.5
-     - 931.2
-     - 12.1
-     - 5,603 (0)
+     - 3,655
+     - 5,151
+     - 666.4
+     - 804.6
+     - 16.7
+     - 971.4
+     - 11.5
+     - 5,591 (0)
      - 0
    * - ``hlsc_irq_sync``
-     - 3,840
-     - 4,321
-     - 532.7
-     - 142.4
-     - 27.9
-     - 655.2
-     - 8.4
-     - 4,557 (0)
+     - 3,970
+     - 4,458
+     - 549.9
+     - 133.5
+     - 22.6
+     - 643.6
+     - 10.2
+     - 4,711 (0)
      - 0
    * - ``hlsc_checkpoint``
-     - 6,129
-     - 7,649
-     - 1,043.9
-     - 574.9
-     - 26.7
-     - 867.8
-     - 11.7
-     - 8,465 (0)
+     - 6,133
+     - 7,818
+     - 1053.2
+     - 526.8
+     - 30.5
+     - 842.6
+     - 14.3
+     - 8,634 (0)
      - 0
    * - ``hlsc_recovery``
      - 1,130
-     - 1,700
-     - 184.4
-     - 252.8
-     - 25.1
-     - 712.6
-     - 16.0
-     - 1,901 (0)
+     - 1,623
+     - 180.4
+     - 276.0
+     - 20.0
+     - 721.3
+     - 16.4
+     - 1,824 (0)
      - 0
    * - ``hlsc_fault_mgr``
-     - 1,836
-     - 2,396
-     - 254.4
-     - 871.1
-     - 21.7
-     - 1493.3
-     - 16.4
-     - 2,746 (0)
+     - 1,869
+     - 2,425
+     - 255.5
+     - 864.8
+     - 23.8
+     - 1490.9
+     - 15.7
+     - 2,775 (0)
      - 0
    * - ``hlsc_regs``
-     - 3,227
-     - 4,346
-     - 532.7
-     - 726.4
-     - 20.5
-     - 941.6
-     - 10.6
-     - 4,674 (0)
+     - 3,225
+     - 4,361
+     - 530.1
+     - 737.4
+     - 21.3
+     - 947.3
+     - 15.0
+     - 4,689 (0)
      - 0
    * - ``hlsc_store_buf`` (80 entries)
-     - 38,082
-     - 42,809
-     - 5,751.1
-     - 724.2
-     - 36.3
-     - 937.7
-     - 5.4
-     - 42,968 (0)
+     - 38,109
+     - 42,891
+     - 5750.0
+     - 850.1
+     - 37.2
+     - 1002.2
+     - 5.9
+     - 43,049 (0)
      - 0
 
 Cells after layout include the port, hold and clock-tree buffers, and leave out fillers and
 taps. Slacks are worst slacks, and the total negative slack is 0 ps in every routed unit.
-The closest paths are setup at WC in the interrupt synchronizer (142.4 ps) and hold at BC
-in the store buffer (5.4 ps).
+The closest paths are setup at WC in the compare (109.3 ps) and hold at BC in the store
+buffer (5.9 ps).
 
-Every row comes from ``make pnr-<unit>``, the target that ``make pnr`` runs for each unit,
-and ``syn/layout/report.py``. The units whose synthesized sources changed since the
-previous layout (the lead port, the load replicator, the interconnect mux, the interrupt
-synchronizer, the recovery unit and the fault manager) were laid out again, two at a time
-with ``PNR_CORES=2``, in 3 to 9 minutes each, and ``report.py`` reported every one met. The
-lead port and the load replicator were laid out once more after the trailing read stage was
-added. The load replicator first missed hold at BC by 0.4 ps, on an input that reaches the
-write data of a register file through hold buffers, and met it once hold repair aimed 10 ps
-above zero (``HOLD_SLACK_MARGIN`` in its block of the layout settings). The interrupt
-synchronizer was laid out and proved once more after its event log moved into the submodule
-``hlsc_irq_log``. Its synthesized cells and registers are unchanged, and its row is from
-that run. The load replicator changed again after its last layout for the split-mode
-resync drain, and its row is from before that change. The recovery unit was laid out again
-on the current RTL in 1.5 minutes.
-``syn/changed_units.py`` lists the units whose code, or the package items that they use,
-differ from a given revision, and it found no change in the other six, whose rows are from
-the previous runs. ``make pnr`` over all twelve was not run again.
+Every row comes from one ``make -j3 pnr PNR_CORES=2`` over all twelve units on the current
+RTL, which took about 12 minutes, and ``report.py`` reported every unit met. The load
+replicator keeps hold repair aimed 10 ps above zero (``HOLD_SLACK_MARGIN`` in its block of
+the layout settings), because it once missed hold at BC by 0.4 ps on an input that reaches
+the write data of a register file through hold buffers.
 
 Register files
 ~~~~~~~~~~~~~~

@@ -140,14 +140,14 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Lead stall, same load, random store placement | none | 0.000% | `make test` (`test_throughput_l256_random`) |
 | Lead stall, same load, bursty store placement | none | 0.000% | `make test` (`test_throughput_l256_bursty`) |
 | Lead stall, same load, 48-cycle write round trip | 1% | 0.000% | `make test` (`test_write_roundtrip_48`) |
-| Detection, cycles after the compare deadline | 8 | 1 | `make test` (`test_detect_latency`) |
+| Detection, cycles after the compare deadline | 8 | 1 with no hold; 6 in detect-only and 7 in rollback mode behind a held lead store at WR_TIMEOUT = 6, the largest accepted value | `make test` (`test_detect_latency`, `test_order_hold_detect_detect`, `test_order_hold_detect_rollback`) |
 | Rollback, mismatch to both cores running | 150 | 42 at worst with cores that halt in 15 cycles (L = 256, 159 to 161 of 176 store entries, an event pending); 65 in a test whose cores refuse 32 read beats each in the halt, the core contract's bound; 75 by the specification's rollback table at that bound | `make test` (`test_rollback_worst`, `test_rollback_rready_bound`), `make rollbacks` |
-| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +31.0 ps with ideal wires, +91 ps by synthesis's estimate of layout; the worst path runs from `s_lead_araddr` into the retained-read log of the load replicator | `make synth` |
-| Cells, area, register-file macros | none | 159,610, 31,919 um2, 36 | `make synth` |
-| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met, no router violation; worst setup +142.4 ps (interrupt synchronizer, slow corner), worst hold +5.4 ps (store buffer, fast corner). The lead port, the load replicator, the recovery unit and the interrupt synchronizer, whose logic changed since release 1.0, were laid out on the current RTL. The other eight changed only by an input or output of the recovery interface that they leave unused, and their rows are from before | `make pnr-<unit>` (`make pnr` runs all twelve) |
-| Routed netlists equal to their RTL | every unit | 12 of 12 proved, register files compared at their pins; the four units laid out again were proved on the current RTL, the other eight before the recovery interface gained its inputs | `make equiv-routed-<unit>` (`make equiv` runs all twelve) |
-| Whole synthesized netlist equal to the RTL | pass | proved (840 s, 1.8 GB) on the RTL with the trailing read stage, before the event log moved into its own unit and before the split-mode drain and review changes; not run on the current RTL | `make equiv-top` |
-| Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist with the trailing read stage; not run on the current RTL | `make gls` |
+| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +12.1 ps with ideal wires, +9 ps by synthesis's estimate of layout; the worst path runs from `s_lead_araddr` into the retained-read log of the load replicator | `make synth` |
+| Cells, area, register-file macros | none | 159,726, 31,963 um2, 36 | `make synth` |
+| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met on the current RTL, no router violation; worst setup +109.3 ps (compare, slow corner), worst hold +5.9 ps (store buffer, fast corner) | `make pnr` |
+| Routed netlists equal to their RTL | every unit | 12 of 12 proved on the current RTL, register files compared at their pins | `make equiv` |
+| Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (637 s, 2.2 GB) | `make equiv-top` |
+| Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
 | Line and branch coverage of the RTL | 90% | 99.7% lines, 98.3% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
 | Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow and at most 3 entries to 24 cycles (22 across one rollback), trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
@@ -156,8 +156,8 @@ are the customer's, and the logic BIST's are the figures of its plan.
 
 The regression (`make test`) runs every unit, core-model and top-level test under the
 simulator and under Verilator. `doc/synthesis.rst` has the per-unit layout, equivalence and
-gate-level figures and says what was not run. The protocol models were not run again after
-the last RTL changes, which do not touch the protocol they model.
+gate-level figures and says what was not run. The protocol models were run on the current
+tree and pass with the state counts above.
 
 ### Logic BIST
 
@@ -246,13 +246,43 @@ first.
   logs the event. The synchronizer's unit bench covers it.
 - A first access after reset in split mode cannot be tested, because reset returns the block
   to lockstep with rollback. The split-mode reset test makes its first access in that mode.
-- The model does not check when a resync that waited for a replay
-  holds the lead's reads, because the specification does not place the fall of
-  STATUS.REPLAY against the end of the replay. It lets any side-effecting answer still due
-  excuse a held device read, not only the entry the read waits for. It knows the cycle in
-  which hardware sets an IRQ_STATUS bit only within a window, so a clear written inside it
-  may read either way. It ends a replay at a missed read's AR handshake, the design at its
-  first presentation, which differ only while ARREADY is low.
+- The reference model does not check the cycle in which STATUS.REPLAY falls (the table in
+  Replay), nor when a resync that waited for a replay holds the lead's reads. It lets any
+  side-effecting answer still due excuse a held device read, not only the entry the read
+  waits for. It knows the cycle in which hardware sets an IRQ_STATUS bit only within a
+  window, so a clear written inside it may read either way, and the specification does not
+  give the cycle in which `fault_irq` falls after such a clear (the design holds it one
+  cycle longer than the model allows, which no test reaches). It ends a replay at a missed
+  read's AR handshake, the design at its first presentation, which differ only while
+  ARREADY is low.
+- In one trial steering of `test_rollback_worst`, an NMI edge that came while the lead
+  replayed an NMI event logged before the rollback made the model flag `lead_nmi` high in
+  the replay for the six cycles before the replayed NMI trap. It was not analysed, and no
+  test reaches that timing now.
+- The wake event that a rollback flush logs for a lead past its last WFI is reached at the
+  top level by `test_wake_review_r4` alone, at one seed. The flush that skips it because the
+  log already holds an event at that WFI, and such an event with its NMI bit, are covered
+  only by `unit_irq_replay_halt_wake` and the irq_replay proofs. No top-level test raises a
+  line between a woken lead's first read and its next record.
+- The lead is held for five cycles after every record that logs an event. The event-log
+  proofs build the synchronizer with a one-cycle hold, so the five-cycle hold is checked
+  only in simulation. In `test_wfi_nmi_both_l8` the trailing core takes its NMI in the last
+  cycle of its cut-off, so the test has no slack at L = 8.
+- The event log keeps the lead's NMI-in-service bit by the same rule as the shadow, and no
+  assertion ties the two together.
+- The bound of D + 8 behind a held lead store relies on the lead fence keeping a free
+  store-buffer entry for every retired store whose write is missing, because the time-out
+  count pauses in cycles without a free entry.
+- The core monitor numbers a read as if every record between the oldest unretired one and
+  the read were a load. That is exact for the core models and is used only in messages and
+  the fence check.
+- Synthesis of the whole design moves the slack of unchanged units by up to some 150 ps
+  between builds. The interrupt synchronizer keeps 65.5 ps in this build, and a trial build
+  with two further path changes in the compare and the mux showed -47.7 ps there, which were
+  therefore not taken.
+- The tests added for the store order, the write time-out, NMI and wake delivery, the
+  cut-off after an event, resets of one edge and the logic BIST at chains of three cells
+  have not been swept at other seeds.
 - Mutant M08 is killed only by the lead-path unit testbench. In the whole design no record
   is verified in the cycle of a flush, so it is probably equivalent there.
 - The protocol models leave out timing and deadlines, NMIs, wake events, write errors,
