@@ -195,6 +195,8 @@ module hlsc_tb_monitor
       trail_seq    = '0;
       lead_read_addr.delete();
       lead_irq_cause.delete();
+      // A reset abandons the device reads in flight, so the next value may skip
+      if (board.fifo_seen) board.fifo_safe_gap = 1'b1;
     end else begin
       reset_cycles = 0;
       power_on     = 1'b0;

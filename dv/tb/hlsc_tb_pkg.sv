@@ -191,7 +191,7 @@ package hlsc_tb_pkg;
     bit          fifo_seen;
     int unsigned fifo_repeats;
     int unsigned fifo_gaps;
-    bit          fifo_safe_gap;  // a safe state may have swallowed one answered read
+    bit          fifo_safe_gap;  // a safe state or a reset may have swallowed answered reads
     // Interrupts taken by both cores at one number
     int unsigned irq_pairs;
     int unsigned irq_pair_mismatches;
