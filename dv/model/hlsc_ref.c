@@ -487,7 +487,7 @@ static struct {
   int m_aw_count;
   struct { uint64_t data; uint32_t strb; int last; int64_t cycle; } m_w[16];
   int m_w_count;
-  int m_arvalid;
+  int m_arvalid;              /* a lead read offered on the master */
   int m_ar_waiting;          /* ARVALID high without a handshake in the cycle before */
   int m_awvalid;
   int m_wvalid;
@@ -2865,8 +2865,9 @@ void hlsc_ref_m_w(int64_t data, int strb, int last) {
 
 void hlsc_ref_m_b(int id, int resp) { set_obs(&now_obs.m_b, id, resp, 0, 0, 0, 0, 0, 0, 0, 0); }
 
-void hlsc_ref_m_levels(int arvalid, int awvalid, int wvalid, int rready, int bready) {
-  m.m_arvalid = arvalid;
+/* In split mode a trailing read can wait on the master, and it is no lead read's offer */
+void hlsc_ref_m_levels(int arvalid, int arid, int awvalid, int wvalid, int rready, int bready) {
+  m.m_arvalid = arvalid && !(arid & 0x10);
   m.m_awvalid = awvalid;
   m.m_wvalid = wvalid;
   m.m_rready = rready;

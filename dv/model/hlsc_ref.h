@@ -49,7 +49,7 @@ void hlsc_ref_m_aw(int id, int addr, int len, int size, int burst, int lock, int
                    int qos);
 void hlsc_ref_m_w(int64_t data, int strb, int last);
 void hlsc_ref_m_b(int id, int resp);
-void hlsc_ref_m_levels(int arvalid, int awvalid, int wvalid, int rready, int bready);
+void hlsc_ref_m_levels(int arvalid, int arid, int awvalid, int wvalid, int rready, int bready);
 
 /* CONTROL OUTPUTS AND INPUTS OF ONE CORE */
 void hlsc_ref_ctl(int core, int fence_en, int fence_seq, int halt_req, int halted, int sl_valid,

@@ -38,6 +38,7 @@ module hlsc_tb_monitor
 
   // Lead reads, for the read-once scoreboard
   logic [ADDR_W-1:0] lead_read_addr[$];
+  logic [ADDR_W-1:0] trail_ic_read_addr[logic [AXI_MID_W-1:0]][$];  // by ARID
 
   // Interrupt causes of lead trap records by number since the last state load
   logic [XLEN-1:0] lead_irq_cause[logic [SEQ_W-1:0]];
@@ -125,12 +126,14 @@ module hlsc_tb_monitor
   // READ-ONCE SCOREBOARD
   // Every pop of the device FIFO gives the next value. A lead core that sees a
   // value twice is being replayed, and one that skips a value lost a device read.
+  // In split mode the trailing core reads the same device, so the values its
+  // reads took on the interconnect are passed over.
   function automatic void fifo_value(logic [XLEN-1:0] value);
     if (!board.fifo_seen) begin
-      if (value != FIFO_FIRST) tb_error($sformatf("first FIFO value seen is %h", value));
+      if (value != board.fifo_next()) tb_error($sformatf("first FIFO value seen is %h", value));
       board.fifo_seen = 1'b1;
       board.fifo_max  = value;
-    end else if (value == board.fifo_max + 1) begin
+    end else if (value == board.fifo_next()) begin
       board.fifo_max      = value;
       board.fifo_safe_gap = 1'b0;
     end else if (value <= board.fifo_max && value >= FIFO_FIRST) begin
@@ -194,6 +197,7 @@ module hlsc_tb_monitor
       lead_seq     = '0;
       trail_seq    = '0;
       lead_read_addr.delete();
+      trail_ic_read_addr.delete();
       lead_irq_cause.delete();
       // A reset abandons the device reads in flight, so the next value may skip
       if (board.fifo_seen) board.fifo_safe_gap = 1'b1;
@@ -290,15 +294,28 @@ module hlsc_tb_monitor
         hlsc_ref_m_ar(int'(ic.arid), ic.araddr, int'(ic.arlen), int'(ic.arsize),
                       int'(ic.arburst), int'(ic.arlock), int'(ic.arcache), int'(ic.arprot),
                       int'(ic.arqos));
+      if ((ic.arvalid && ic.arready && ic.arid[AXI_MID_W-1]) === 1'b1)
+        trail_ic_read_addr[ic.arid].push_back(ic.araddr);
       if (ic.rvalid && ic.rready)
         hlsc_ref_m_r(int'(ic.rid), ic.rdata, int'(ic.rresp), int'(ic.rlast));
+
+      // Device FIFO values taken by trailing reads
+      if ((ic.rvalid && ic.rready && ic.rlast && ic.rid[AXI_MID_W-1]) === 1'b1 &&
+          trail_ic_read_addr.exists(ic.rid) && trail_ic_read_addr[ic.rid].size() != 0) begin
+        logic [ADDR_W-1:0] addr;
+        logic [XLEN-1:0]   value;
+        addr  = trail_ic_read_addr[ic.rid].pop_front();
+        value = addr[2] ? ic.rdata[63:32] : ic.rdata[31:0];
+        if ((addr & ~32'd3) == DEV_FIFO && ic.rresp == 2'b00 && value != '0)
+          board.fifo_trail[value] = 1'b1;
+      end
       if (ic.awvalid && ic.awready)
         hlsc_ref_m_aw(int'(ic.awid), ic.awaddr, int'(ic.awlen), int'(ic.awsize),
                       int'(ic.awburst), int'(ic.awlock), int'(ic.awcache), int'(ic.awprot),
                       int'(ic.awqos));
       if (ic.wvalid && ic.wready) hlsc_ref_m_w(ic.wdata, int'(ic.wstrb), int'(ic.wlast));
       if (ic.bvalid && ic.bready) hlsc_ref_m_b(int'(ic.bid), int'(ic.bresp));
-      hlsc_ref_m_levels(int'(ic.arvalid === 1'b1), int'(ic.awvalid === 1'b1),
+      hlsc_ref_m_levels(int'(ic.arvalid === 1'b1), int'(ic.arid), int'(ic.awvalid === 1'b1),
                         int'(ic.wvalid === 1'b1), int'(ic.rready === 1'b1),
                         int'(ic.bready === 1'b1));
       check_held(ic_ar_held, ic.arvalid, ic.arready,

@@ -29,8 +29,8 @@ package hlsc_tb_pkg;
                                              int lock, int cache, int prot, int qos);
   import "DPI-C" function void hlsc_ref_m_w(longint data, int strb, int last);
   import "DPI-C" function void hlsc_ref_m_b(int id, int resp);
-  import "DPI-C" function void hlsc_ref_m_levels(int arvalid, int awvalid, int wvalid,
-                                                 int rready, int bready);
+  import "DPI-C" function void hlsc_ref_m_levels(int arvalid, int arid, int awvalid,
+                                                 int wvalid, int rready, int bready);
   import "DPI-C" function void hlsc_ref_ctl(int core, int fence_en, int fence_seq, int halt_req,
                                             int halted, int sl_valid, int sl_idx0, int sl_data0,
                                             int sl_idx1, int sl_data1, int irq, int nmi);
@@ -192,6 +192,7 @@ package hlsc_tb_pkg;
     int unsigned fifo_repeats;
     int unsigned fifo_gaps;
     bit          fifo_safe_gap;  // a safe state or a reset may have swallowed answered reads
+    bit          fifo_trail[logic [31:0]];  // values popped by trailing reads in split mode
     // Interrupts taken by both cores at one number
     int unsigned irq_pairs;
     int unsigned irq_pair_mismatches;
@@ -200,11 +201,19 @@ package hlsc_tb_pkg;
     int unsigned nmi_loads;      // loads with NMI-in-service set
     bit          first_cycle_read;
 
+    // The next value the lead core can see, past those the trailing core took
+    function logic [31:0] fifo_next();
+      logic [31:0] value;
+      value = fifo_seen ? fifo_max + 1 : 32'hF1F0_0000;
+      while (fifo_trail.exists(value)) value++;
+      return value;
+    endfunction
+
     function void check_fifo_once(longint fifo_pops);
       longint seen;
-      seen = fifo_seen ? longint'(fifo_max - 32'hF1F0_0000) + 1 : 0;
+      seen = longint'(fifo_next() - 32'hF1F0_0000);
       if (fifo_pops != seen)
-        tb_error($sformatf("device FIFO popped %0d times, the lead core saw %0d values", fifo_pops,
+        tb_error($sformatf("device FIFO popped %0d times, the cores saw %0d values", fifo_pops,
                            seen));
     endfunction
   endclass
