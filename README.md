@@ -151,7 +151,7 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Line and branch coverage of the RTL | 90% | 99.7% lines, 98.3% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
 | Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow and at most 3 entries to 24 cycles (22 across one rollback), trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
-| Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The tests added since have not been swept | `make sweep` |
+| Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The 53 top-level tests added since ran at seeds 1 and 2 on the current RTL (106 runs): 104 passed, and `test_reset_edge_cores_split` failed twice on the testbench's device-FIFO scoreboard and the model in split mode, which were mended, after which it passed at seeds 1 to 5 | `make sweep` |
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
 The regression (`make test`) runs every unit, core-model and top-level test under the
@@ -180,11 +180,10 @@ tree and pass with the state counts above.
 
 The lockstep subsystem is at release 1.0. Every feature of its specification is built and
 tested at the top level against the reference model, every corner case that the
-requirements name is reached (the cover points of the test plan in `make coverage`), and
-every unit is laid out clean at both corners. The store-order, write-timeout and detection
-tests marked known-failing in `dv/tests.list` fail on this RTL, some of them on stale read
-data, and are listed with their reasons below. No other test is known to fail and no hang
-is known.
+requirements name is reached (the cover points of the test plan in `make coverage`), no
+test in `dv/tests.list` is known to fail, no data corruption or hang is known, and every
+unit is laid out clean at both corners on the current RTL. The known issues below are
+limits and weaknesses that no listed test fails on.
 
 The logic BIST is at release 1.0. Every feature of its plan is built and tested at the top
 level against its own reference model, every cover point of its test plan is hit, no test is
@@ -194,8 +193,7 @@ whole block is laid out clean at both corners. Its known issues are listed apart
 ## Known issues
 
 Each line is a missed target, a missing test or a weakness found by a probe, a sweep or by
-reasoning, with its reason. The tests in `dv/tests.list` that are known to fail are listed
-first.
+reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 
 ### Lockstep subsystem
 
@@ -281,8 +279,8 @@ first.
   with two further path changes in the compare and the mux showed -47.7 ps there, which were
   therefore not taken.
 - The tests added for the store order, the write time-out, NMI and wake delivery, the
-  cut-off after an event, resets of one edge and the logic BIST at chains of three cells
-  have not been swept at other seeds.
+  cut-off after an event and resets of one edge were swept at seeds 1 and 2 only, and the
+  logic BIST tests at chains of three cells not at all.
 - Mutant M08 is killed only by the lead-path unit testbench. In the whole design no record
   is verified in the cycle of a flush, so it is probably equivalent there.
 - The protocol models leave out timing and deadlines, NMIs, wake events, write errors,
