@@ -112,7 +112,7 @@ file lists, specification and tests, and it can be used without the subsystem.
 | `make coverage-lbist`, `make mutants-lbist`, `make formal-lbist` | The logic BIST's coverage, mutants and proofs |
 | `make synth-lbist`, `make pnr-lbist`, `make equiv-lbist`, `make gls-lbist` | The logic BIST's synthesis, layout at both corners, routed-netlist equivalence, and gate-level runs with the reset check from an unknown state, outside CI |
 
-`.ci/run` installs what it needs and runs `make ci`, which took 22 minutes (1,341 s) on 8 cores
+`.ci/run` installs what it needs and runs `make ci`, which took 22 minutes (1,301 s) on 8 cores
 for both blocks, with every step under one jobserver. The
 tools behind each step, and their versions, are listed in `tools/README.rst`.
 
@@ -148,7 +148,7 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Routed netlists equal to their RTL | every unit | 12 of 12 proved on the current RTL, register files compared at their pins | `make equiv` |
 | Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (637 s, 2.2 GB) | `make equiv-top` |
 | Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
-| Line and branch coverage of the RTL | 90% | 99.7% lines, 98.3% branches, 69 of 69 cover points of the test plan | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% lines, 98.4% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
 | Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow and at most 3 entries to 24 cycles (22 across one rollback), trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
 | Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The 53 top-level tests added since ran at seeds 1 and 2 on the current RTL (106 runs): 104 passed, and `test_reset_edge_cores_split` failed twice on the testbench's device-FIFO scoreboard and the model in split mode, which were mended, after which it passed at seeds 1 to 5 | `make sweep` |
@@ -167,7 +167,7 @@ tree and pass with the state counts above.
 | Pattern period | N x D + 2 x S + C + 2 cycles at most | N x D + 2 x S + C to the cycle in every profile test, 262 cycles at the default profile | `make test` (`test_profile_div*`, `test_settle_*`, `test_capture_*`, `test_patterns_*`, `test_short_run`) |
 | Result latency, last unload edge to `lbist_done` | (compactor drain + 2) + S + 16 + 2 cycles at most | S + 18 cycles to the cycle in every profile test, 20 at the default profile | `make test` (same tests) |
 | ATE load window | MASK_CYCLES + FILL_CYCLES + N cycles | 152 cycles (16 + 8 + 128), every unload on `ate_so` at its cycle | `make test` (`test_ate_compressed`) |
-| Tests | none | 42 top-level tests, 41 of them under both the simulator and Verilator, all passing | `make test` |
+| Tests | none | 51 top-level tests, 44 at the default parameters and 7 at chains of 3 cells (4 chains, 2 channels, 8-bit PRPG and MISR), 50 of them under both the simulator and Verilator, all passing | `make test` |
 | Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +93.4 ps, 3,578 cells, 480 um2 (`CHAINS` = 1,024: +79.2 ps, 18,879 cells) | `make synth-lbist` |
 | Layout of the whole block at 3.0 ns, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met: 3,923 nets routed, no violation, setup +543.1 ps (WC) and +850.0 ps (BC), hold +35.0 ps (WC) and +10.3 ps (BC), 3,799 cells, 507.8 um2 | `make pnr-lbist` |
 | Routed netlist equal to the RTL | pass | proved, clock-gate cell compared at its pins | `make equiv-lbist` |
