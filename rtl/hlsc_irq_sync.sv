@@ -8,25 +8,25 @@ module hlsc_irq_sync
     /* verilator lint_on VARHIDDEN */
     parameter int unsigned EVENT_HOLD = 4  // lead cycles held after the first, per event record
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-           hlsc_cfg_if.unit                   cfg,
-           hlsc_rcv_if.irq                    rcv,
-    input  logic              [IRQ_EXT_W-1:0] irq_in,
-    input  logic                              nmi_in,
-           hlsc_rec_if.snk                    lead_rec,
-           hlsc_rec_if.snk                    trail_rec,
-           hlsc_trail_rd_if.irq               trail_rd,
-           hlsc_verify_if.snk                 verify,
-           hlsc_fence_if.irq                  fence,
-           hlsc_ctl_if.irq                    ctl,
-           hlsc_lead_rd_if.irq                lead_rd,
-    output logic              [    IRQ_W-1:0] lead_irq,
-    output logic                              lead_nmi,
-    output logic              [    IRQ_W-1:0] trail_irq,
-    output logic                              trail_nmi,
-    output logic                              trail_fence_en,
-    output logic              [    SEQ_W-1:0] trail_fence_seq
+    input  logic                                clk,
+    input  logic                                rst_n,
+           hlsc_cfg_if.unit                     cfg,
+           hlsc_rcv_if.irq                      rcv,
+    input  logic                [IRQ_EXT_W-1:0] irq_in,
+    input  logic                                nmi_in,
+           hlsc_rec_if.snk                      lead_rec,
+           hlsc_rec_if.snk                      trail_rec,
+           hlsc_trail_rd_if.irq                 trail_rd,
+           hlsc_verify_if.snk                   verify,
+           hlsc_fence_if.irq                    fence,
+           hlsc_ctl_if.irq                      ctl,
+           hlsc_lead_rd_if.irq                  lead_rd,
+    output logic                [    IRQ_W-1:0] lead_irq,
+    output logic                                lead_nmi,
+    output logic                [    IRQ_W-1:0] trail_irq,
+    output logic                                trail_nmi,
+    output logic                                trail_fence_en,
+    output logic                [    SEQ_W-1:0] trail_fence_seq
 );
 
   /* verilator lint_off VARHIDDEN */

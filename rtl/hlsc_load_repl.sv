@@ -5,17 +5,17 @@ module hlsc_load_repl
     parameter int unsigned LQ_ENTRIES = LQ_DEPTH,  // load-queue entries, a power of two
     parameter int unsigned SE_ENTRIES = SE_DEPTH   // retained entries, a power of two
 ) (
-    input logic              clk,
-    input logic              rst_n,
-          hlsc_cfg_if.unit   cfg,
-          hlsc_rcv_if.repl   rcv,
-          hlsc_axi_if.slv    axi,
-          hlsc_axi_if.mst    split,
-          hlsc_lq_if.repl    lq,
-          hlsc_verify_if.snk verify,
-          hlsc_rec_if.snk    trail_rec,
+    input logic                 clk,
+    input logic                 rst_n,
+          hlsc_cfg_if.unit      cfg,
+          hlsc_rcv_if.repl      rcv,
+          hlsc_axi_if.slv       axi,
+          hlsc_axi_if.mst       split,
+          hlsc_lq_if.repl       lq,
+          hlsc_verify_if.snk    verify,
+          hlsc_rec_if.snk       trail_rec,
           hlsc_trail_rd_if.repl trail_rd,
-          hlsc_fault_if.src  fault
+          hlsc_fault_if.src     fault
 );
 
   localparam int unsigned OPEN_MAX = 8;  // trailing reads accepted at the port and not yet answered

@@ -14,7 +14,7 @@ module hlsc_irq_log_chk
     input hlsc_evt_t             log_q           [EVT_DEPTH],
     input hlsc_evt_t             window_q        [   WINDOW],
     input logic                  window_load_q,
-    input logic [     PTR_W-1:0] ahead_q,
+    input logic      [PTR_W-1:0] ahead_q,
     input logic      [PTR_W-1:0] mptr_q,
     input logic      [PTR_W-1:0] head_q,
     input logic      [PTR_W-1:0] tail_q,

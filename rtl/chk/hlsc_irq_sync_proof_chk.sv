@@ -80,8 +80,9 @@ module hlsc_irq_sync_proof_chk
   // A wake event logged at the flush waits through the rest of the halt, whose own fence
   // holds the lead
   assign lead_driven = lead_evt.kind == EVT_NMI ? lead_nmi : lead_irq == lead_evt.lines;
-  assign lead_waits = !halting && lead_pending && walk_replay &&
-      seq_before(lead_last_seq, lead_evt.seq + 1'b1);
+  assign lead_waits = !halting && lead_pending && walk_replay && seq_before(
+      lead_last_seq, lead_evt.seq + 1'b1
+  );
   assign lead_fence_ok = lead_fence_en_q && (seq_at_or_before(
       lead_fence_seq_q, lead_evt.seq
   ) || (lead_fence_seq_q == lead_evt.seq + 1'b1 && lead_last_seq == lead_evt.seq && lead_driven));

@@ -141,8 +141,7 @@ module hlsc_lead_port_chk
   always_ff @(posedge clk) begin
     if (!rst_n) w_surplus_q <= '0;
     else begin
-      w_surplus_q <= w_surplus_q + 11'(wvalid && wready) -
-          (aw_fire ? 11'(awlen) + 11'sd1 : 11'sd0);
+      w_surplus_q <= w_surplus_q + 11'(wvalid && wready) - (aw_fire ? 11'(awlen) + 11'sd1 : 11'sd0);
     end
   end
 

@@ -44,8 +44,7 @@ module hlsc_regs_chk
     latency_req >= LAT_W'(LAT_MIN) && latency_req <= LAT_W'(LAT_MAX));
 
   a_timeout_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wr_timeout != '0 && wr_timeout <= WTO_W'(6));
+  assert property (@(posedge clk) disable iff (!rst_n) wr_timeout != '0 && wr_timeout <= WTO_W'(6));
 
   // MODE CHANGES
   a_split_only_by_resync :
