@@ -598,7 +598,11 @@ d = max(u + 1, e + 2), or max(u + 1, e + 3) in a replay (see Three-step delivery
 the records after S + 1 from d + 1 at the earliest, because step 3 starts in the cycle after
 S + 1 is retired or its read is accepted. The lead fence holds the lead for five cycles after
 every record that logs an event (see Fences), so the lead retires nothing in cycles e + 1 to
-e + 5, and the records it retires later are admitted in time for their own bounds. A
+e + 5, and the records it retires later are admitted in time for their own bounds. The one
+exception is an event logged while STATUS.REPLAY is still high after the lead has left the
+logged path (a trap that ends the replay early, or the record after a WFI retired in the
+replay). The lead is not held after it, and the table below does not apply to the records that
+follow it. The pace limit below still holds for them. A
 trailing core that takes the event in the cycle it is driven (it retires S + 1 in d, or
 presents its read in d) therefore meets the bounds of S + 1 and of every later record when it
 retires S no later than the cycle below. The cycle depends on the records that the lead
@@ -644,23 +648,26 @@ row. At L = 8 a lead that retires the WFI in cycle 100, and the load S + 1 and t
 in 101, lets a trailing core that retires the WFI in 102 read S + 1 in 103, get the answer in
 106, retire S + 1 in 107 and take the trap in 108, the cut-off of the pair.
 
-Two load patterns lie outside these bounds, even for a trailing core that presents every
-read in the first cycle its record is admitted and retires every load in the cycle after its
-R beat:
+Pace limit. The trailing AR takes one read a cycle and answers it in the third cycle, while
+the lead can retire two load-class records a cycle from reads it accepted earlier, and can get
+some answers sooner than the trailing core (a read of an illegal form, or a retained read in
+a replay). Without a limit a burst of loads, or a load shortly before an event, pulls the
+trailing core past a cut-off at small L. The lead fence therefore paces the lead against a
+schedule of the trailing core at its fastest (see Pace limit under Fences), and a trailing
+core that keeps that schedule or runs ahead of it meets every cut-off at every latency. The
+schedule is that of a core that:
 
-- The trailing AR takes one read a cycle, while the lead can retire two load-class records a
-  cycle from reads it accepted earlier. A lead that retires more than m + L - 6 load-class
-  records in m consecutive cycles pulls the trailing core past a cut-off, for example six in
-  three cycles at L = 8. The lead keeps at most 8 reads accepted and not retired and gets one
-  read accepted a cycle, so it retires at most m + 7 such records in m cycles, and this
-  happens only at L = 8 to 12.
-- A trailing core retires a WFI no earlier than five cycles after the lead retired the last
-  load-class record before it. A wake event whose load-class record comes in the last two
-  rows of the table therefore needs e at least 11 - L cycles after that earlier load (12 - L
-  for the last row). The core contract lets a lead present the read of a record after a WFI
-  no earlier than the cycle after it retires the WFI, so an ordinary answer comes no earlier
-  than six cycles after the WFI, which is in time. A lead whose read has an illegal form and
-  is answered in the second cycle can still log such a wake event too soon at L = 8 to 10.
+- presents the read of each load-class record in the first cycle in which the record is
+  admitted and its previous read has been presented, one read a cycle, and keeps RREADY high.
+- retires a load-class record in the fourth cycle after its read, in the cycle after its R
+  beat.
+- retires every other record in the cycle in which it is admitted.
+- retires in order and at most two records a cycle.
+- takes each event in the cycle in which its step 2 opens.
+
+A read with ARLEN not 0 is outside the core contract. Its extra beats delay every later
+trailing answer by ARLEN cycles, which the schedule does not follow, so the cut-offs after it
+are not promised.
 
 Outcomes, checked in this order for each record:
 
@@ -757,6 +764,9 @@ cycle c + 1.
        record S + 1 of a logged event
      - 1
      - ``lead_last``
+   * - lead, pace limit
+     - 1
+     - ``lead_last``, or ``lead_last`` + 1 when one more record is allowed
    * - lead, halt (rollback, resync or safe state) and resync drain
      - 1
      - ``lead_last`` at the closing
@@ -777,7 +787,7 @@ cycle c + 1.
      - 0
      - don't care
 
-The lead fence is low from the first cycle after reset. It closes for four limits:
+The lead fence is low from the first cycle after reset. It closes for five limits:
 
 - the lead shim cannot take two records a cycle for the fence's reaction time. The shim
   holds at most 2L records while verification is not held, so this limit is reached only
@@ -799,6 +809,62 @@ The lead fence is low from the first cycle after reset. It closes for four limit
   five cycles for an event, so without the limit a lead that logs events in quick
   succession, such as a WFI loop that wakes at once, would pull the trailing core past its
   cut-offs (see Cut-off). Each interrupt and wake-up costs the lead at most five cycles.
+- in lockstep, the pace limit below.
+
+When two limits apply, the fence takes the earlier number.
+
+Pace limit
+~~~~~~~~~~
+
+The pace limit keeps the schedule of the fastest trailing core given under Cut-off, in which
+each lead record r retired in cycle P has an admission cycle A(r), a read cycle R(r) when it
+is load-class, and a trailing cycle T(r). The records are taken in order, and r' is the lead
+record before r:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - record
+     - schedule
+   * - event record
+     - A(r) = max(T(r') + 1, P + g, F)
+   * - any other record
+     - A(r) = max(P + b, F)
+   * - load-class
+     - R(r) = max(A(r), R + 1 of the previous load-class record), T(r) = max(R(r) + 4, N)
+   * - not load-class
+     - T(r) = max(A(r), N)
+
+N is T(r'), or T(r') + 1 when two records of the schedule already have that trailing cycle.
+F is the admission floor of the last event record, R(r) + 1 when that record is load-class and
+T(r) + 1 otherwise. b is 1 and g is 2, and both are 3 for a record retired while STATUS.REPLAY
+is high, which covers the later step 2 of a replay and the trailing fence held by a dropped
+event. An event record is an IRQ or NMI trap record, a record after a WFI, and a record that a
+replaying lead retires in step 2 of a logged event. The schedule is kept in lockstep only and
+starts afresh in every cycle with ``halt_req`` high, because both cores resume together.
+
+In cycle c the limit takes the records of cycle c into the schedule and sets the fence of
+cycle c + 1. For every choice of the next records that the lead could retire in c + 1, with
+P = c + 1, it computes their trailing cycles:
+
+- The fence is open when every choice of one or two records gives T ≤ P + L - 1.
+- Otherwise the fence stands at ``lead_last`` + 1 when every single record gives
+  T ≤ P + L - 1, so the lead can retire one record.
+- Otherwise it stands at ``lead_last``.
+
+Each record of a choice can be load-class or not. A record that follows a WFI is an event
+record. An IRQ or NMI trap record, and a record in slot 1 behind a WFI in slot 0, are possible
+only when a line or the NMI can reach the lead in c + 1, because the lead decides from its
+inputs of that cycle. The limit assumes this when, in cycle c, a synchronized line of
+``irq_in`` or IRQ_STATUS.WERR is high, an NMI is pending or a synchronized edge of ``nmi_in``
+arrives, STATUS.REPLAY is high, a halt is running, or the youngest lead record is a WFI.
+
+A lead that retires nothing lets the schedule catch up, and a single record then meets its
+cut-off at every legal L, so the limit never holds the lead for long. The limit costs the lead
+nothing where its loads come no faster than the trailing core can read them. At L = 8 during
+a replay it lets the lead retire one record a cycle, because the schedule then admits every
+record two cycles later.
 
 An event is undelivered from the cycle after its lead record S + 1 appears on the lead port
 until step 3 of its delivery starts, so the trailing fence of that first cycle already holds
@@ -887,9 +953,10 @@ Lead presentation
 when nothing masks it. Line 4 is IRQ_STATUS.WERR, which reaches ``lead_irq[4]`` within 2
 cycles of being set. In lockstep, lines 4:0 are masked towards the lead while the event
 log holds 6 or more of its 8 entries, while a replay runs, and while ``halt_req`` is high.
-The halt mask holds ``lead_irq`` and ``lead_nmi`` low from the cycle after ``halt_req``
-rises to the cycle in which it falls, so a line that stays high through a halt reaches the
-lead only after it. A lead that has retired a WFI, has not retired the record after it,
+The halt mask holds the live lines and the NMI low from the cycle after ``halt_req`` rises
+to the cycle in which it falls, so a line that stays high through a halt reaches the lead
+only after it. Step 2 of an event delivered to a replaying lead is not masked, and it ends at
+the flush. A lead that has retired a WFI, has not retired the record after it,
 and has seen a line or the NMI since the cycle of the WFI record keeps every line and the
 NMI that it has seen since then, so that none drops between its wake and its next
 boundary. They stay high on ``lead_irq`` and ``lead_nmi`` even when the line falls at
@@ -916,17 +983,18 @@ In lockstep an 8-entry log records where the lead took each interrupt or woke fr
 - NMI event at S when the lead retires an NMI trap record numbered S + 1.
 - wake event at S when a lead WFI numbered S is followed by a record S + 1 that is not an
   IRQ or NMI trap. Its lines are the OR of ``lead_irq`` from the cycle of the WFI record to
-  the cycle of record S + 1, or to the first cycle in between in which ``s_lead_arvalid``
-  is high, whichever comes first. Its NMI bit is set when the lead is in its NMI handler at
+  the cycle of record S + 1, or to the first cycle from the cycle of the WFI record on in which
+  ``s_lead_arvalid`` is high, whichever comes first. Its NMI bit is set when the lead is in its NMI handler at
   the WFI and ``lead_nmi`` was high in any of those cycles.
 - wake event at E at the flush of a rollback, when the lead's last record at the halt is a
-  WFI numbered E, ``s_lead_arvalid`` was high in a cycle after that of the WFI record, and
+  WFI numbered E, ``s_lead_arvalid`` was high in the cycle of the WFI record or later, and
   the log holds no event at E. Its lines and NMI bit are formed as above.
 
 A lead that presents a read is committed to the records up to that load, because the read
 cannot be withdrawn, so the lines it sees from the next cycle on take no part in its wake.
-In the last case the read belongs to a record after E (see Rules for both cores), and the
-lead retires that load before it takes any interrupt, so the lead woke at E without a trap
+In the last case the read belongs to a record after E, because a load retires only after its
+answer, which comes no earlier than the cycle after its read is accepted. The lead retires
+that load before it takes any interrupt, so the lead woke at E without a trap
 and record E + 1 is no IRQ or NMI trap. The halt came before E + 1 retired, but the read may
 already have reached a side-effecting device, so the replay must wake the lead at E again
 (see Replay). The log already holds an event at E only when a replaying lead was woken
@@ -941,13 +1009,13 @@ then holds the lead for five cycles and the mask has taken effect, so no event f
 LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or
 not its NMI bit is set.
 
-A wake event logged at the flush is at most the 6th entry. The lead presents its read in a
-cycle after its WFI record with the lead fence open. The fence is closed in the cycle after
-one that logs an event, and from 6 entries on the lines and the NMI are masked while a lead
-that has already seen one is held at its WFI, so the log held at most 5 entries when the
-read was presented. Nothing is logged between that cycle and the halt. A replaying lead on
-the logged path is woken at a WFI only by the event logged there, so nothing is appended for
-it.
+A wake event logged at the flush is at most the 7th entry. The lead presents its read in the
+cycle of its WFI record or later with the lead fence open, so no record of the five cycles
+before logged an event, and the mask of a log with 6 or more entries had taken effect. A lead
+that wakes in the cycle of its WFI decides from lines that were not masked, so the log held at
+most 5 entries before that cycle and at most 6 after its records. Nothing is logged between
+that cycle and the halt. A replaying lead on the logged path is woken at a WFI only by the
+event logged there, so nothing is appended for it.
 
 A wake event with the NMI bit comes from a lead in its NMI handler that executes WFI while
 a second NMI is pending. The pending NMI wakes the lead, which takes no trap until its
@@ -1098,8 +1166,7 @@ Rules for both cores
 - A store reaches the port after it retires, through a post-commit queue of four entries.
 - A load is presented only when the core will retire it. Its record must be admitted by the
   fence in that cycle, and once its read is presented the core retires that record as its
-  next load-class record before it takes any interrupt. No read of a record after a WFI is
-  presented before the cycle after the one in which that WFI retires. The record is
+  next load-class record before it takes any interrupt. The record is
   numbered at most 32 after the last record the core has retired, so that a replay reaches
   every retained read before record E + 64 (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in
@@ -1466,10 +1533,12 @@ The replay ends early, counting one replay fault, when:
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
 - The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
-  its fence, at S in step 1 or at S + 1 in step 2 (no halt or limit), and every read
-  accepted from it since the last flush has retired its load-class record. This ends, for
-  example, a replay in which the lead sleeps at a wake event whose lines its mie no longer
-  enables.
+  its fence, at S in step 1 or at S + 1 in step 2 (no halt or limit, while the pace limit
+  does not stop the count), and in each of which every read accepted from it since the last
+  flush, up to the cycle before, belongs to a load-class record that it retired two or more
+  cycles before. A stall that starts in the cycle after the lead retires the loads of its last
+  accepted reads therefore counts from its second cycle. This ends, for example, a replay in
+  which the lead sleeps at a wake event whose lines its mie no longer enables.
 
 A trap record that ends a replay early is logged as a new event. Such a record is an IRQ
 trap, because the NMI reaches a replaying lead only in step 2 of a logged NMI event, whose
