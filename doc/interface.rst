@@ -1166,7 +1166,8 @@ Rules for both cores
 - A store reaches the port after it retires, through a post-commit queue of four entries.
 - A load is presented only when the core will retire it. Its record must be admitted by the
   fence in that cycle, and once its read is presented the core retires that record as its
-  next load-class record before it takes any interrupt. The record is
+  next load-class record before it takes any interrupt. No read of a record after a WFI is
+  presented before the cycle in which that WFI retires. The record is
   numbered at most 32 after the last record the core has retired, so that a replay reaches
   every retained read before record E + 64 (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in
