@@ -663,6 +663,8 @@ schedule is that of a core that:
   beat.
 - retires every other record in the cycle in which it is admitted.
 - retires in order and at most two records a cycle.
+- writes each store in the cycle after it retires, one write a cycle, and presents no read
+  before the cycle after the write of every older store.
 - takes each event in the cycle in which its step 2 opens.
 
 A read with ARLEN not 0 is outside the core contract. Its extra beats delay every later
@@ -799,8 +801,8 @@ The lead fence is low from the first cycle after reset. It closes for five limit
   keeps its lines after a WFI (see Lead presentation). The fence closes in the cycle in
   which the lines would otherwise have been masked and stays closed until the log holds
   fewer than 6 entries. Without it a program whose record after each WFI is again a WFI
-  would add one entry a cycle. During a replay nothing is appended and the lines are
-  masked, so this limit never holds a replaying lead.
+  would add one entry a cycle. During a replay the lines are masked, so this limit never
+  holds a replaying lead.
 - in lockstep, for five cycles after a cycle in which the lead commit port carried a record
   that logs an event (an IRQ or NMI trap record, or the record after a WFI). During a replay
   the limit follows instead every record S + 1 that the lead retires on the logged path (see
@@ -832,9 +834,12 @@ record before r:
    * - any other record
      - A(r) = max(P + b, F)
    * - load-class
-     - R(r) = max(A(r), R + 1 of the previous load-class record), T(r) = max(R(r) + 4, N)
+     - R(r) = max(A(r), R + 1 of the previous load-class record, W + 1 of the previous
+       store), T(r) = max(R(r) + 4, N)
    * - not load-class
      - T(r) = max(A(r), N)
+   * - store
+     - W(r) = max(T(r) + 1, W + 1 of the previous store)
 
 N is T(r'), or T(r') + 1 when two records of the schedule already have that trailing cycle.
 F is the admission floor of the last event record, R(r) + 1 when that record is load-class and
@@ -843,6 +848,7 @@ is high, which covers the later step 2 of a replay and the trailing fence held b
 event. An event record is an IRQ or NMI trap record, a record after a WFI, and a record that a
 replaying lead retires in step 2 of a logged event. The schedule is kept in lockstep only and
 starts afresh in every cycle with ``halt_req`` high, because both cores resume together.
+W is the cycle in which the schedule writes a store.
 
 In cycle c the limit takes the records of cycle c into the schedule and sets the fence of
 cycle c + 1. For every choice of the next records that the lead could retire in c + 1, with
@@ -853,18 +859,40 @@ P = c + 1, it computes their trailing cycles:
   T ≤ P + L - 1, so the lead can retire one record.
 - Otherwise it stands at ``lead_last``.
 
-Each record of a choice can be load-class or not. A record that follows a WFI is an event
-record. An IRQ or NMI trap record, and a record in slot 1 behind a WFI in slot 0, are possible
-only when a line or the NMI can reach the lead in c + 1, because the lead decides from its
-inputs of that cycle. The limit assumes this when, in cycle c, a synchronized line of
-``irq_in`` or IRQ_STATUS.WERR is high, an NMI is pending or a synchronized edge of ``nmi_in``
-arrives, STATUS.REPLAY is high, a halt is running, or the youngest lead record is a WFI.
+.. list-table:: Records the pace limit considers for cycle c + 1
+   :header-rows: 1
+   :widths: 45 55
+
+   * - first record
+     - second record
+   * - load-class, when the youngest record is not a WFI
+     - load-class, or an event record that is not load-class
+   * - event record that is not load-class
+     - event record that is not load-class
+   * - load-class event record, when the youngest record is a WFI or no record has retired
+       since the last halt
+     - load-class, or an event record that is not load-class
+   * - WFI, when the youngest record is not a WFI
+     - event record that is not load-class
+
+Here the youngest record is the lead's last record after the records of cycle c. An event
+record that is not load-class (a trap record, or a record after a WFI) is considered only when
+a line or the NMI can reach the lead in c + 1, because the lead decides from its inputs of
+that cycle. The limit assumes this when, in cycle c, a line of ``irq_in`` after its
+synchronizer or IRQ_STATUS.WERR is high, an NMI is pending or a synchronized edge of
+``nmi_in`` arrives, STATUS.REPLAY is high, a halt is running, or the youngest record is a
+WFI. ``lead_irq`` and ``lead_nmi`` of cycle c + 1 are formed from these values of cycle c.
+Other records need not be considered. A record that is neither load-class nor an event record
+gives no later cycles than a load-class one in its place. A load cannot follow a trap, a WFI or
+a store in the same cycle, because its read is presented no earlier than the cycle in which
+the trap or the WFI retires, or the cycle after the write of the store, and its answer comes
+later. An IRQ or NMI trap record is never load-class.
 
 A lead that retires nothing lets the schedule catch up, and a single record then meets its
-cut-off at every legal L, so the limit never holds the lead for long. The limit costs the lead
-nothing where its loads come no faster than the trailing core can read them. At L = 8 during
-a replay it lets the lead retire one record a cycle, because the schedule then admits every
-record two cycles later.
+cut-off at every legal L, so the limit never holds the lead for long, and it never holds an
+idle lead at ``lead_last`` for more than five cycles. It acts only where the lead retires
+load-class records faster than the trailing core can read them, or close to an event or a
+store, at small L.
 
 An event is undelivered from the cycle after its lead record S + 1 appears on the lead port
 until step 3 of its delivery starts, so the trailing fence of that first cycle already holds
@@ -952,7 +980,7 @@ Lead presentation
 ``irq_in`` passes a two-flop synchronizer. A change reaches ``lead_irq`` within 4 cycles
 when nothing masks it. Line 4 is IRQ_STATUS.WERR, which reaches ``lead_irq[4]`` within 2
 cycles of being set. In lockstep, lines 4:0 are masked towards the lead while the event
-log holds 6 or more of its 8 entries, while a replay runs, and while ``halt_req`` is high.
+log holds 6 or more of its 8 entries, while a replay runs, and by the halt mask.
 The halt mask holds the live lines and the NMI low from the cycle after ``halt_req`` rises
 to the cycle in which it falls, so a line that stays high through a halt reaches the lead
 only after it. Step 2 of an event delivered to a replaying lead is not masked, and it ends at
@@ -1534,11 +1562,11 @@ The replay ends early, counting one replay fault, when:
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
 - The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
-  its fence, at S in step 1 or at S + 1 in step 2 (no halt or limit, while the pace limit
-  does not stop the count), and in each of which every read accepted from it since the last
-  flush, up to the cycle before, belongs to a load-class record that it retired two or more
-  cycles before. A stall that starts in the cycle after the lead retires the loads of its last
-  accepted reads therefore counts from its second cycle. This ends, for example, a replay in
+  its fence, at S in step 1 or at S + 1 in step 2 (no halt or other limit), and in each of
+  which every read accepted from it since the last flush, up to the cycle before, belongs to
+  a load-class record that it retired two or more cycles before. A cycle counts whether or
+  not the pace limit also holds the lead. A stall that starts in the cycle after the lead
+  retires the loads of its last accepted reads counts from its second cycle. This ends, for example, a replay in
   which the lead sleeps at a wake event whose lines its mie no longer enables.
 
 A trap record that ends a replay early is logged as a new event. Such a record is an IRQ
@@ -1565,7 +1593,9 @@ At any end, the rest of both logs
 is dropped and the live lines and NMI are unmasked. A dropped retained entry whose response
 is still to come stays taken until the response returns, and that response is discarded.
 Entries are reused in order, so a new side-effecting read that needs this entry waits for
-the response. The events left are dropped in the cycle after a lead record that leaves the
+the response. A trap record that leaves the logged path appends its event in the cycle in
+which the events left are dropped, so the log still holds no more than 7 entries. The events
+left are dropped in the cycle after a lead record that leaves the
 logged path appears on the lead port, and at the other ends in the last cycle in which
 STATUS.REPLAY is high. A dropped event can still hold the trailing fence in the cycle after
 it is dropped, which for a record that left the path is the second cycle after that record.
@@ -2077,7 +2107,8 @@ Lead stalls
 A lead stall cycle is a cycle outside reset with ``lead_halt_req`` low in which the
 subsystem holds the lead:
 
-- ``lead_fence_en`` is high and ``lead_fence_seq`` equals ``lead_last``, or
+- ``lead_fence_en`` is high and ``lead_fence_seq`` equals ``lead_last``, or the pace limit
+  sets it to ``lead_last`` + 1, or
 - ``s_lead_arvalid`` is high and ``s_lead_arready`` is low, or
 - ``s_lead_awvalid`` is high and ``s_lead_awready`` is low, or ``s_lead_wvalid`` is high
   and ``s_lead_wready`` is low.
