@@ -601,11 +601,11 @@ every record that logs an event (see Fences), so the lead retires nothing in cyc
 e + 5, and the records it retires later are admitted in time for their own bounds. The one
 exception is an event logged while STATUS.REPLAY is still high after the lead has left the
 logged path (a trap that ends the replay early, or the record after a WFI retired in the
-replay). The lead is not held after it, and the table below does not apply to the records that
-follow it. The pace limit below still holds for them. A
-trailing core that takes the event in the cycle it is driven (it retires S + 1 in d, or
-presents its read in d) therefore meets the bounds of S + 1 and of every later record when it
-retires S no later than the cycle below. The cycle depends on the records that the lead
+replay). The lead is not held after it, and the table below does not apply to the records
+that follow it. The pace limit below still holds for them. A trailing core that takes the
+event in the cycle it is driven (it retires S + 1 in d, or presents its read in d) therefore
+meets the bounds of S + 1 and of every later record when it retires S no later than the cycle
+below. The cycle depends on the records that the lead
 retired in cycle e from S + 1 on.
 
 .. list-table::
