@@ -1029,19 +1029,21 @@ already have reached a side-effecting device, so the replay must wake the lead a
 there by that event. A resync never logs this event, because its halt waits until every
 accepted read has retired its record. The safe state logs nothing at its flush.
 
-An entry leaves the log when lead record S + 1 is verified. The log never holds more than
-7 entries, also after a rollback, and never overflows. The lines are masked from 6 entries
-on, but a lead at 5 entries can still log two events in one cycle, the wake event of the
-record after its WFI and the event of an IRQ or NMI trap record in slot 1. The lead fence
-then holds the lead for five cycles and the mask has taken effect, so no event follows.
+An entry leaves the log when lead record S + 1 is verified. The log never overflows. It
+holds at most 7 entries, and 8 only after the wake event of a rollback flush. The lines are
+masked from 6 entries on, but a lead at 5 entries can still log two events in one cycle, the
+wake event of the record after its WFI and the event of a second record in slot 1 (an IRQ or
+NMI trap record, or the record after a WFI in slot 0). The lead fence then holds the lead
+for five cycles and the mask has taken effect, so no event follows.
 LAST_EVENT shows the most recent entry logged. It shows a wake event as kind 2 whether or
 not its NMI bit is set.
 
-A wake event logged at the flush is at most the 7th entry. The lead presents its read in the
+A wake event logged at the flush is at most the 8th entry. The lead presents its read in the
 cycle of its WFI record or later with the lead fence open, so no record of the five cycles
 before logged an event, and the mask of a log with 6 or more entries had taken effect. A lead
-that wakes in the cycle of its WFI decides from lines that were not masked, so the log held at
-most 5 entries before that cycle and at most 6 after its records. Nothing is logged between
+that retires records in the cycle of its WFI decides from lines that were not masked, so the
+log held at most 5 entries before that cycle and at most 7 after its records (a WFI that
+wakes at once, then two more WFIs in one cycle). Nothing is logged between
 that cycle and the halt. A replaying lead on the logged path is woken at a WFI only by the
 event logged there, so nothing is appended for it.
 
@@ -1594,7 +1596,7 @@ is dropped and the live lines and NMI are unmasked. A dropped retained entry who
 is still to come stays taken until the response returns, and that response is discarded.
 Entries are reused in order, so a new side-effecting read that needs this entry waits for
 the response. A trap record that leaves the logged path appends its event in the cycle in
-which the events left are dropped, so the log still holds no more than 7 entries. The events
+which the events left are dropped, so the log never overflows. The events
 left are dropped in the cycle after a lead record that leaves the
 logged path appears on the lead port, and at the other ends in the last cycle in which
 STATUS.REPLAY is high. A dropped event can still hold the trailing fence in the cycle after
