@@ -476,10 +476,14 @@ record is verified and the trailing core has taken it.
 A lead can wake from a WFI and present a read before a rollback halt stops it short of the
 record after the WFI. ``lead_rd`` (``hlsc_lead_rd_if``) brings ``s_lead_arvalid`` from the
 lead port to the synchronizer, and the log registers it beside the lines, so that it lines
-up with the walk. ``read_q`` is set when a read was presented after the cycle of the
-youngest WFI record and is cleared with ``wfi_q``. From the cycle after that presentation
-the lines and the NMI are no longer ORed into ``sleep_q`` and ``sleep_nmi_q``, because the
-lead is committed to its next records by then. In the flush cycle of a rollback (flush and
+up with the walk. ``read_q`` is set when a read was presented in or after the cycle of the
+youngest WFI record and is cleared with ``wfi_q``. The walk sees a record one cycle after the
+commit port, so the read of the WFI's own cycle is the registered one (``lead_read_prev_q``)
+in the cycle that walks the WFI, and the walk takes it as the first read after that WFI.
+From the cycle after that presentation the lines and the NMI are no longer ORed into
+``sleep_q`` and ``sleep_nmi_q``, because the lead is committed to its next records by then.
+The lines kept on ``lead_irq`` for a sleeping lead do not follow this rule. They stay high
+until the record after the WFI retires. In the flush cycle of a rollback (flush and
 discard, not the safe state) the walk appends the wake event of such a WFI at its own
 number, unless the walk still follows a replay. A walk on the logged path has matched the
 WFI to its own entry, and a walk off it has dropped every entry that no walked record

@@ -73,7 +73,7 @@ module hlsc_irq_log
   logic [SEQ_W-1:0] wfi_seq_q;
   logic [IRQ_W-1:0] sleep_q;
   logic sleep_nmi_q;
-  logic read_q;  // the lead presented a read after the cycle of that WFI record
+  logic read_q;  // the lead presented a read in or after the cycle of that WFI record
   logic [IRQ_W-1:0] lead_irq_prev_q;
   logic lead_nmi_prev_q;
   logic lead_read_prev_q;
@@ -101,6 +101,7 @@ module hlsc_irq_log
 
   // Lines and NMI seen since the youngest WFI record. A lead that has presented a read is
   // committed to its next records, so what it sees after that cycle takes no part in its wake.
+  // A read of the WFI's own cycle counts, so the lines of that cycle are the last ones kept.
   logic [IRQ_W-1:0] sleep_seen;
   logic             nmi_seen;
 
@@ -230,7 +231,7 @@ module hlsc_irq_log
             walk_wfi_seq = r.seq;
             walk_sleep   = lead_irq_prev_q;
             walk_nmi     = lead_nmi_prev_q;
-            walk_read    = 1'b0;
+            walk_read    = lead_read_prev_q;
           end
         end
 
@@ -245,10 +246,11 @@ module hlsc_irq_log
     end
 
     // Rollback halt after the lead woke from its last WFI
-    // A read presented after the cycle of the WFI record belongs to a later record, which the
-    // lead retires before any interrupt, so the lead woke there without a trap. Its wake event is logged
-    // at the flush, because the replay must wake the lead at the WFI to reach that read. A
-    // walk that still follows the replay has matched the WFI to its own entry.
+    // A read presented in or after the cycle of the WFI record belongs to a later record,
+    // because a load retires only after its answer. The lead retires that load before any
+    // interrupt, so it woke at the WFI without a trap. Its wake event is logged at the flush,
+    // because the replay must wake the lead at the WFI to reach that read. A walk that still
+    // follows the replay has matched the WFI to its own entry.
     if (lockstep && rcv.flush && rcv.discard && !rcv.safe && walk_wfi && walk_read &&
         !walk_replay) begin
       halt_wake               = 1'b1;

@@ -20,9 +20,9 @@ bind hlsc_irq_log hlsc_irq_log_chk #(
     .discard         (rcv.discard),
     .safe            (rcv.safe),
     .lead_valid      (lead_rec.valid),
+    .lead_rec        (lead_rec.rec),
     .wfi_q           (wfi_q),
     .wfi_seq_q       (wfi_seq_q),
-    .read_q          (read_q),
     .lead_read_prev_q(lead_read_prev_q),
     .halt_wake       (halt_wake)
 );

@@ -25,9 +25,9 @@ module hlsc_irq_log_chk
     input logic                  discard,
     input logic                  safe,
     input logic      [      1:0] lead_valid,
+    input hlsc_rec_t [      1:0] lead_rec,
     input logic                  wfi_q,
     input logic      [SEQ_W-1:0] wfi_seq_q,
-    input logic                  read_q,
     input logic                  lead_read_prev_q,
     input logic                  halt_wake
 );
@@ -50,12 +50,25 @@ module hlsc_irq_log_chk
   end
 
   // HALT WAKE EVENT
+  // A read counts from the cycle of the WFI record on. The walk sees that cycle's read one
+  // cycle later, together with the WFI.
+  logic              youngest_wfi;
+  logic              read_seen_q;  // a read since the cycle of the youngest walked WFI
   logic              flush_owed;  // a woken lead past its WFI is owed its wake event
   logic              flush_other;
   logic [SLOT_W-1:0] last_slot;
 
+  assign youngest_wfi = lead_valid[1] ? lead_rec[1].kind == KIND_WFI :
+      lead_valid[0] && lead_rec[0].kind == KIND_WFI;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) read_seen_q <= 1'b0;
+    else if (youngest_wfi) read_seen_q <= lead_read_prev_q;
+    else read_seen_q <= read_seen_q || lead_read_prev_q;
+  end
+
   assign flush_owed = lockstep && flush && discard && !safe && wfi_q && !replay_q &&
-      lead_valid == '0 && (read_q || lead_read_prev_q);
+      lead_valid == '0 && (read_seen_q || lead_read_prev_q);
   assign flush_other = lockstep && flush && discard && !halt_wake && lead_valid == '0;
   assign last_slot = SLOT_W'(tail_q - 1'b1);
 
