@@ -129,11 +129,12 @@
   end
 
   // A read belongs to a record after those of its cycle. After a WFI the lead presents one
-  // only from the cycle after the WFI record, and once it woke.
+  // once it woke, which can be in the cycle of the WFI record itself.
   logic lead_awake;
   logic read_open_q;  // a read was presented and no record has retired since
 
-  assign lead_awake = lead_count != 2'd0 ? lead_kind[lead_count==2'd2] != DRAW_WFI :
+  assign lead_awake = lead_count != 2'd0 ?
+      lead_kind[lead_count==2'd2] != DRAW_WFI || lead_irq != '0 || lead_nmi :
       !asleep_q || woken_q || lead_irq != '0 || lead_nmi;
   assign lead_rd.present = lead_read;
 

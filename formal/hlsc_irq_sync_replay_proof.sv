@@ -211,6 +211,20 @@ module hlsc_irq_sync_replay_proof
   assign retires_next = (lead_valid[0] && lead_recs[0].seq == event_q.seq + 1'b1) ||
       (lead_valid[1] && lead_recs[1].seq == event_q.seq + 1'b1);
 
+  // HALT WAKE EVENT
+  // The flush appends a wake event exactly when the lead's last record is a WFI and the lead
+  // presented a read in its cycle or later. Before the first rollback no event is logged at
+  // the youngest WFI yet.
+  logic halt_wake_due;
+  logic wfi_read_q;  // the read came in the cycle of the youngest lead record, a WFI
+
+  assign halt_wake_due = rcv.flush && asleep_q && read_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wfi_read_q <= 1'b0;
+    else if (lead_count != 2'd0) wfi_read_q <= lead_read && lead_kind[lead_count==2'd2] == DRAW_WFI;
+  end
+
   // PROPERTIES
   ptr_t occupancy;
 
@@ -227,6 +241,7 @@ module hlsc_irq_sync_replay_proof
       p_lead_open :
       assert (!due || !(lead_fence_en_q && lead_fence_seq_q == event_q.seq + 1'b1) ||
               (lead_driven && lead_last_q == event_q.seq));
+      p_halt_wake : assert (!rcv.flush || dut.u_log.halt_wake == halt_wake_due);
     end
   end
 
@@ -250,6 +265,7 @@ module hlsc_irq_sync_replay_proof
       c_second_delivered : cover (due && retires_next && opened_q != '0);
       c_two_events : cover (lead_events == 2'd2);
       c_high_rolled : cover (rolled_q && occupancy == ptr_t'(LOG_MAX));
+      c_halt_wake_wfi_read : cover (dut.u_log.halt_wake && wfi_read_q);
     end
   end
 
