@@ -234,7 +234,9 @@ package irq_sync_tb_pkg;
     endfunction
 
     // Retire up to width records under the fence. With read_wait set, a load is presented
-    // at its boundary and retires read_wait cycles later whatever the inputs are then.
+    // at its boundary and retires read_wait cycles later whatever the inputs are then. A WFI
+    // that already sees a line or the NMI does not sleep, and the read of a load right after
+    // it is presented in the WFI's own cycle.
     function void step(logic [IRQ_W-1:0] irq, bit nmi, bit fence_en, logic [SEQ_W-1:0] fence_seq,
                        int width, ref item_t out[$], ref arch_t snaps[$]);
       out   = {};
@@ -276,7 +278,15 @@ package irq_sync_tb_pkg;
         end
         out.push_back(next_item(irq, nmi));
         snaps.push_back(arch);
-        if (sleeping) break;
+        if (sleeping) begin
+          if (read_wait != 0 && wake_delay == 0 && (irq != '0 || nmi) && load_next(irq, nmi) &&
+              (!fence_en || seq_at_or_before(arch.next_seq, fence_seq))) begin
+            sleeping  = 1'b0;
+            read_open = 1'b1;
+            read_left = read_wait - 1;
+          end
+          break;
+        end
       end
     endfunction
   endclass

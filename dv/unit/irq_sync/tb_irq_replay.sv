@@ -245,10 +245,13 @@ module tb_irq_replay;
   // One record a cycle under the fence. A WFI sleeps until a line arrives that the core
   // enables, and a load waits for its read, presented in the cycle it is reached. The NMI
   // is taken at a boundary outside the NMI handler, which runs HANDLER records and an MRET.
+  // With read_at_wfi set, a WFI that already sees its wake-up does not sleep, and the read
+  // of a load right after it is presented in the WFI's own cycle.
   typedef struct {
     logic [SEQ_W-1:0] next_seq;
     bit               sleeping;
     bit               wake_enabled;
+    bit               read_at_wfi;
     bit               read_open;
     int               read_wait;
     int               halt_age;
@@ -336,6 +339,15 @@ module tb_irq_replay;
     pc[0]    = {16'h0, c.next_seq};
     if (insn[0] == INSN_WFI) c.sleeping = 1'b1;
     c.next_seq = c.next_seq + 1'b1;
+
+    if (insn[0] == INSN_WFI && c.read_at_wfi && ((c.wake_enabled && irq != '0) || nmi) &&
+        insn_of(c.next_seq) == INSN_LOAD &&
+        (!fence_en || seq_at_or_before(c.next_seq, fence_seq))) begin
+      c.sleeping  = 1'b0;
+      c.read_open = 1'b1;
+      c.read_wait = read_latency.exists(int'(c.next_seq)) ? read_latency[int'(c.next_seq)] : 2;
+      read_req    = 1'b1;
+    end
   endfunction
 
   // BENCH STATE
@@ -366,6 +378,9 @@ module tb_irq_replay;
   bit read_kept;  // its read was sent before the halt and is retained
   bit replay_seen;
   longint replay_fall;  // first cycle with STATUS.REPLAY low again
+  longint read_cycle;  // cycle of the last read of read_at outside a replay
+  logic halt_wake_seen;  // the last flush logged a wake event
+  logic [SEQ_W-1:0] halt_wake_seq;
 
   function automatic void fail(string text);
     errors++;
@@ -456,8 +471,17 @@ module tb_irq_replay;
         retained_left = 1'b0;
       end else begin
         device_sends++;
-        if (!rcv_bus.replay) irq_in[1] = 1'b1;
+        if (!rcv_bus.replay) begin
+          irq_in[1]  = 1'b1;
+          read_cycle = cycle;
+        end
       end
+    end
+
+    // Wake event of the flush, as the log appends it
+    if (rcv_bus.flush) begin
+      halt_wake_seen = u_irq_sync.u_log.halt_wake;
+      halt_wake_seq  = u_irq_sync.u_log.walk_wfi_seq;
     end
 
     // Line 1 rises after the lead is committed to its load, so no wake event may carry it
@@ -866,6 +890,68 @@ module tb_irq_replay;
     end
   endtask
 
+  // halt_wake_at_wfi: line 0 is already high when the lead reaches its WFI, so the lead
+  // does not sleep and presents the read of the side-effecting load after the WFI in the
+  // WFI's own cycle. The rollback comes before the load retires. The flush must log the wake
+  // event at the WFI, and the replay must end without a replay fault 4 cycles after record
+  // E + 1, whose read is answered from its retained entry, so the device sees it once.
+  task automatic case_halt_wake_at_wfi();
+    logic [SEQ_W-1:0] base;
+    int               guard;
+    run(40);
+    freeze = 1'b1;
+    base   = lead_last + SEQ_W'(8);
+    wfi_at = base;
+    is_load.delete(int'(base));
+    is_load[int'(base+1'b1)] = 1'b1;
+    read_latency[int'(base+1'b1)] = 30;
+    read_at          = base + 1'b1;
+    device_sends     = 0;
+    read_kept        = 1'b0;
+    read_cycle       = -1;
+    lead.read_at_wfi = 1'b1;
+    irq_in[0]        = 1'b1;
+    guard            = 0;
+    while (lead_last != base && guard < 100) begin
+      tick();
+      guard++;
+    end
+    if (lead_last != base || read_cycle < 0 || read_cycle != lead_cycle[int'(base)]) begin
+      fail("the lead did not present its read in the cycle of its WFI");
+      return;
+    end
+
+    // Rollback while the read is open
+    run(2);
+    replay_fall = -1;
+    rollback();
+    if (halt_last != base) begin
+      fail($sformatf("the lead halted at %0d, not at WFI %0d", halt_last, base));
+    end
+    if (!halt_wake_seen || halt_wake_seq != base) fail("the flush logged no wake event at the WFI");
+    wait_for_replay_end(400);
+    guard = 0;
+    while (!(seq_before(read_at, lead_last) && seq_before(read_at, trail_last)) &&
+           guard < 200) begin
+      tick();
+      guard++;
+    end
+    irq_in[0] = 1'b0;
+    irq_in[1] = 1'b0;
+    if (replay_end_cycle < 0) begin
+      fail("the replay did not end");
+    end else if (replay_fall != lead_cycle[int'(read_at)] + 4) begin
+      fail($sformatf("STATUS.REPLAY fell in cycle %0d, expected %0d", replay_fall,
+                     lead_cycle[int'(read_at)] + 4));
+    end
+    if (replay_faults != 0) fail($sformatf("%0d replay faults, expected none", replay_faults));
+    if (!seq_before(read_at, lead_last)) fail("the lead did not retire the load");
+    if (!seq_before(read_at, trail_last)) fail("the trailing core did not retire the load");
+    if (device_sends != 1) fail($sformatf("the device saw the read %0d times", device_sends));
+    $display("WFI %0d, read in cycle %0d, replay ended in cycle %0d, %0d device reads", base,
+             read_cycle, replay_end_cycle, device_sends);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("case=%s", scenario)) scenario = "far";
@@ -895,6 +981,9 @@ module tb_irq_replay;
     read_kept        = 1'b0;
     replay_seen      = 1'b0;
     replay_fall      = -1;
+    read_cycle       = -1;
+    halt_wake_seen   = 1'b0;
+    halt_wake_seq    = '0;
     verify_valid     = '0;
     verify_rec       = '0;
     lead             = '{next_seq: '0, wake_enabled: 1'b1, in_nmi: 1'b0, default: 0};
@@ -936,6 +1025,7 @@ module tb_irq_replay;
       "read_miss": case_read_miss();
       "nmi_idle": case_nmi_idle();
       "halt_wake": case_halt_wake();
+      "halt_wake_at_wfi": case_halt_wake_at_wfi();
       default: $fatal(1, "unknown case %s", scenario);
     endcase
 
