@@ -317,12 +317,11 @@ module hlsc_lbist_proof_chk_result
 
   // THE PHASES AGAINST THE BLOCK
   // Twins of the invariants that carry the inductions of the proofs.
-  logic [MISR_W+3:0] unloaded;
-  age_t              since_e0;
-  logic              run_phase;  // a run after its start cycle
+  age_t unloaded;  // up to PATTERNS x CHAIN_LEN
+  age_t since_e0;
+  logic run_phase;  // a run after its start cycle
 
-  assign unloaded = (loads_q == '0) ? '0 :
-      (MISR_W + 4)'(loads_q - 1'b1) * (MISR_W + 4)'(N) + (MISR_W + 4)'(shifts_q);
+  assign unloaded = (loads_q == '0) ? '0 : (age_t'(loads_q) - 1'b1) * age_t'(N) + age_t'(shifts_q);
   assign since_e0 = (phase_q == PH_EXIT_SETTLE) ? age_t'(count_q) :
       age_t'(settle_q) + age_t'(count_q);
   assign run_phase = in_run_q && phase_q != PH_START;
@@ -335,7 +334,7 @@ module hlsc_lbist_proof_chk_result
   i_unloaded :
   assert property (@(posedge clk)
     checking && run_phase && !(aborted_q && phase_q inside {PH_EXIT_SETTLE, PH_EXIT_RESET}) |->
-      samples_q + age_t'(unload_d1_q) + age_t'(unload_d2_q) == age_t'(unloaded));
+      samples_q + age_t'(unload_d1_q) + age_t'(unload_d2_q) == unloaded);
 
   i_pipe :
   assert property (@(posedge clk) checking |->
