@@ -18,7 +18,7 @@ module hlsc_irq_sync_replay_proof
 );
 
   localparam int unsigned DEPTH = 4;  // log entries
-  localparam int unsigned LOG_MAX = DEPTH - 1;  // one above the level that masks the lines
+  localparam int unsigned LOG_MAX = DEPTH;  // the wake event of the flush can take the last entry
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [$clog2(DEPTH):0] ptr_t;

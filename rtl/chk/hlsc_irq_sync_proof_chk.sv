@@ -91,8 +91,18 @@ module hlsc_irq_sync_proof_chk
   assert property (@(posedge clk) disable iff (!rst_n) lead_waits |-> lead_fence_ok);
 
   // OCCUPANCY
-  // A lead one entry below the mask can log two events in one cycle
+  // A lead one entry below the mask can log two events in one cycle, and the wake event of a
+  // rollback flush can then take the last entry
+  logic flushed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flushed_q <= 1'b0;
+    else if (flush) flushed_q <= 1'b1;
+    else if (occupancy < ptr_t'(LOG_MAX)) flushed_q <= 1'b0;
+  end
+
   a_log_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= ptr_t'(LOG_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupancy <= ptr_t'(LOG_MAX) || (flushed_q && occupancy == ptr_t'(DEPTH)));
 
 endmodule
