@@ -319,7 +319,8 @@ module hlsc_tb_core_monitor
 
     // Forms an RV32 core issues
     if (core_ar && bus.m_arvalid && (bus.m_arlen != 8'd0 || bus.m_arburst != 2'b01 ||
-                                     !aligned(bus.m_araddr, bus.m_arsize)))
+                                     (!aligned(bus.m_araddr, bus.m_arsize) &&
+                                      !model.knobs.misaligned_reads)))
       tb_error($sformatf("%s: read of illegal form at %h", NAME, bus.m_araddr));
     if (core_w && bus.m_awvalid && (bus.m_awlen != 8'd0 || bus.m_awburst != 2'b01 ||
                                     !aligned(bus.m_awaddr, bus.m_awsize)))

@@ -11,6 +11,7 @@ package hlsc_tb_core_pkg;
   localparam int unsigned HALT_REFUSE_LIMIT = 32;  // valid R beats refused over one halt
   localparam int unsigned HALTED_LIMIT = 16;  // halt request to halted, plus one per refused beat
   localparam int unsigned FENCED_REFUSE_LIMIT = 16;  // consecutive refused beats while fenced
+  localparam int unsigned RUN_HOLD_LIMIT = 32;  // longest hold of a run of loads
 
   // A harness that does not answer a halt as the subsystem does clears this, and the core
   // monitor then does not time the halt.
@@ -153,6 +154,8 @@ package hlsc_tb_core_pkg;
     bit              wake_latch = 1'b0;             // wake on the first cycle of the condition
     int unsigned     mret_bubble = 0;               // cycles with no retirement after an MRET
     int unsigned     reads_max = 1;                 // open reads, above 1 read ahead over a run of loads
+    int unsigned     hold_reads = 0;                // a run of loads retires once this many reads are answered
+    bit              misaligned_reads = 1'b0;       // misaligned loads are read and fault on SLVERR
 
     // Two retirements in every cycle that nothing holds
     function void full_rate();
@@ -233,6 +236,8 @@ package hlsc_tb_core_pkg;
     local logic [AXI_ID_W-1:0] last_read_id;
     local int unsigned       reads_peak;
     local bit                flipped_in_run;  // a register flip may have moved a read's address
+    local bit                run_released;    // the run of loads at the boundary may retire
+    local int unsigned       run_held;        // cycles the run has been held
 
     // Post-commit store queue, head on the write channel
     local hlsc_tb_access_t   store_queue[$];
@@ -515,6 +520,7 @@ package hlsc_tb_core_pkg;
       cycle_start   = knobs.random_counters ? {32'd0, rng.next()} : '0;
       instret_start = knobs.random_counters ? {48'd0, 16'(rng.next())} : '0;
       iss.reset(knobs.reset_pc, cycle_start, instret_start);
+      iss.misaligned_reads = knobs.misaligned_reads;
       stall_left   = 0;
       delay_left   = 0;
       sleeping     = 1'b0;
@@ -541,6 +547,8 @@ package hlsc_tb_core_pkg;
       last_read_id = '0;
       reads_peak   = 0;
       flipped_in_run = 1'b0;
+      run_released = 1'b0;
+      run_held     = 0;
       store_queue.delete();
       store_cycles.delete();
       write_open   = 1'b0;
@@ -766,6 +774,7 @@ package hlsc_tb_core_pkg;
           retire_cycles.delete();
           reads.delete();
           flipped_in_run = 1'b0;
+          run_released   = 1'b0;
           last_retired = iss.st.next_seq - 1'b1;
         end
         halt_seen = 1'b0;
@@ -859,6 +868,7 @@ package hlsc_tb_core_pkg;
         hlsc_tb_read_t head;
         head = reads[0];
         if (!head.done) return read_held(pins) ? RET_PORT : RET_WAIT;
+        if (run_held_back(pins)) return RET_WAIT;
         if (!fence_open) return RET_FENCE;
         if (!paced()) return RET_WAIT;
         access = iss.next_access();
@@ -868,6 +878,7 @@ package hlsc_tb_core_pkg;
                              name, iss.st.next_seq, access.addr, head.access.addr, head.seq));
         void'(reads.pop_front());
         if (reads.size() == 0) flipped_in_run = 1'b0;
+        if (reads.size() == 0) run_released = 1'b0;
         rec = iss.execute(head.word, head.error);
         if (rec.trap && reads.size() != 0)
           tb_error($sformatf("%s: load %h took an error with %0d younger reads open", name,
@@ -929,6 +940,33 @@ package hlsc_tb_core_pkg;
       end
       emit(slot, rec);
       return RET_DONE;
+    endfunction
+
+    // With hold_reads set, the head of a run of loads waits until that many of the run's
+    // reads are answered, then the run retires as fast as the widths allow. A shorter run,
+    // or one whose next read the fence does not admit, goes once every open read is answered.
+    local function bit run_held_back(hlsc_tb_core_in_t pins);
+      int unsigned      answered;
+      int unsigned      run;
+      int unsigned      limit;
+      logic [SEQ_W-1:0] next;
+      if (knobs.hold_reads == 0 || run_released) return 0;
+      limit = knobs.hold_reads;
+      if (limit > knobs.reads_max) limit = knobs.reads_max;
+      if (limit > READS_LIMIT) limit = READS_LIMIT;
+      answered = 0;
+      foreach (reads[i]) if (reads[i].done) answered++;
+      run = 1;
+      while (run < limit && iss.load_ahead(run).kind == ACC_LOAD) run++;
+      next = iss.st.next_seq + SEQ_W'(reads.size());
+      if (answered >= run || run_held >= RUN_HOLD_LIMIT ||
+          (answered == reads.size() && pins.fence_en && !seq_at_or_before(next, pins.fence_seq))) begin
+        run_released = 1'b1;
+        run_held     = 0;
+        return 0;
+      end
+      run_held++;
+      return 1;
     endfunction
 
     // Reads still start early, so that only retirement is paced

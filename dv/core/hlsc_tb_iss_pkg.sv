@@ -291,6 +291,7 @@ package hlsc_tb_iss_pkg;
     logic [63:0]       instret;
     logic [IRQ_W-1:0]  irq;      // interrupt lines seen this cycle
     logic              nmi;
+    bit                misaligned_reads;  // a misaligned load is read, and its error is an access fault
 
     function new();
       st = new();
@@ -380,7 +381,7 @@ package hlsc_tb_iss_pkg;
       if (insn[6:0] == OPC_LOAD && funct3 inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5}) begin
         access.addr = st.x[insn[19:15]] + imm_i(insn);
         access.size = funct3[1:0];
-        if (!misaligned(access.addr, access.size)) access.kind = ACC_LOAD;
+        if (!misaligned(access.addr, access.size) || misaligned_reads) access.kind = ACC_LOAD;
       end else if (insn[6:0] == OPC_STORE && funct3 inside {3'd0, 3'd1, 3'd2}) begin
         access.addr = st.x[insn[19:15]] + imm_s(insn);
         access.size = funct3[1:0];
@@ -413,6 +414,8 @@ package hlsc_tb_iss_pkg;
         if (insn[6:0] != OPC_LOAD || !(insn[14:12] inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5}))
           return '0;
         if (written[insn[19:15]]) return '0;
+        if (misaligned_reads && misaligned(st.x[insn[19:15]] + imm_i(insn), insn[13:12]))
+          return '0;
         if (insn[11:7] != 5'd0) written[insn[11:7]] = 1'b1;
       end
       access.addr = st.x[insn[19:15]] + imm_i(insn);
@@ -572,7 +575,8 @@ package hlsc_tb_iss_pkg;
         OPC_LOAD: begin
           addr = src1 + imm_i(insn);
           if (!(funct3 inside {3'd0, 3'd1, 3'd2, 3'd4, 3'd5})) legal = 1'b0;
-          else if (misaligned(addr, funct3[1:0])) return trap(st.pc, EXC_LOAD_MISALIGNED, addr);
+          else if (misaligned(addr, funct3[1:0]) && !misaligned_reads)
+            return trap(st.pc, EXC_LOAD_MISALIGNED, addr);
           else if (load_error) return trap(st.pc, EXC_LOAD_FAULT, addr);
           else begin
             result = load_word >> (8 * addr[1:0]);
