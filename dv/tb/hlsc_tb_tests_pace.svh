@@ -174,6 +174,7 @@
   longint           pace_t_last;
   int unsigned      pace_t_count;
   longint           pace_r_last;
+  longint           pace_w_last;
   longint           pace_floor;
   bit               pace_after_wfi;
   longint           pace_due[int unsigned];    // schedule cycle by record number
@@ -193,6 +194,7 @@
     pace_t_last    = PACE_NONE;
     pace_t_count   = 0;
     pace_r_last    = PACE_NONE;
+    pace_w_last    = PACE_NONE;
     pace_floor     = PACE_NONE;
     pace_after_wfi = 1'b0;
   endfunction
@@ -202,7 +204,8 @@
   endfunction
 
   function automatic void pace_take(longint cycle, logic [SEQ_W-1:0] seq, bit trap,
-                                    logic [31:0] cause, logic [31:0] insn, int unsigned latency);
+                                    logic [31:0] cause, logic [31:0] insn, bit store,
+                                    int unsigned latency);
     bit     event_record;
     bit     load;
     longint admit;
@@ -215,13 +218,14 @@
     if (event_record) admit = later(later(pace_t_last + 1, cycle + 2), pace_floor);
     else admit = later(cycle + 1, pace_floor);
     if (load) begin
-      read        = later(admit, pace_r_last + 1);
+      read        = later(later(admit, pace_r_last + 1), pace_w_last + 1);
       due         = later(read + 4, floor_next);
       pace_r_last = read;
     end else begin
       due = later(admit, floor_next);
     end
     if (event_record) pace_floor = load ? read + 1 : due + 1;
+    if (store) pace_w_last = later(due + 1, pace_w_last + 1);
     if (due == pace_t_last) pace_t_count++;
     else begin
       pace_t_last  = due;
@@ -273,7 +277,8 @@
           loads++;
         if (trap && cause == CAUSE_LAF) pace_access_faults++;
         pace_take(cycle, prior + SEQ_W'(slot + 1), trap, cause,
-                  hlsc_tb_top.lead_bus.cmt_insn[slot], latency);
+                  hlsc_tb_top.lead_bus.cmt_insn[slot],
+                  !trap && hlsc_tb_top.lead_bus.cmt_st_we[slot], latency);
       end
       if (loads == 2) pace_double_loads++;
 
