@@ -2,10 +2,13 @@ Design review
 =============
 
 The architecture was reviewed before design work by working concrete cases through it and
-recomputing its budgets. Every finding below was fixed in the architecture, and the
+recomputing its budgets. Every finding below except one was fixed in the architecture, and the
 interface specification describes the fixed behaviour. DR-14 to DR-18 come from a second
 review of the amended plan, and DR-19 to DR-29 from a review of the changed plan, which
-worked cases through the specification and the microarchitecture notes. The last column
+worked cases through the specification and the microarchitecture notes. DR-pace-1 to
+DR-pace-10 come from a review of the pace limit of the lead fence and of the wake event of
+a read in the WFI's own cycle, given only the requirements and the changed specification.
+DR-pace-3 is not fixed, and the README lists it. The last column
 gives the result of the named test or run in ``make test``, except DR-11, whose load-queue
 assertion runs in every test and whose macro mapping ``make synth`` shows.
 
@@ -679,9 +682,9 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        reads from the WFI's cycle on logs nothing, and the replay hangs as in DR-haltwake-1.
      - high, hang
      - The core contract forbids presenting a read of a record after a WFI before the cycle
-       after the one in which that WFI retires. The core monitor must check this rule.
-     - the core monitor checks the rule for both cores in every top-level test, and the
-       core models keep it
+       in which that WFI retires, and the flush counts a read of that cycle (DR-pace-1). The
+       core monitor checks the rule.
+     - the core monitor checks the rule for both cores in every top-level test
      - passes
    * - DR-haltwake-3
      - The read that takes the last retained entry after E ends the replay while the wake
@@ -739,10 +742,12 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        and presents a read in that same cycle. At 5 entries before that cycle the log then
        holds 7, and the flush event makes it 8, above the bound of 7.
      - high, log bound
-     - A read of a record after a WFI is presented only from the cycle after the WFI
-       retires, when the lead fence is closed behind a cycle that logged an event, so the
-       flush event is at most the 6th entry.
-     - irq_replay proof task ``replay_log`` (``p_occupancy``, ``p_no_overflow``)
+     - The read may come in the cycle of WFI 3, because the replay must count it (DR-pace-1).
+       The flush event can then take the 8th entry, which the log has, and nothing is
+       appended after it before the replay ends. The bound is 7 entries, and 8 after the
+       wake event of a rollback flush.
+     - irq_replay proof task ``replay_log`` (``p_occupancy`` at 4 of 4 entries,
+       ``p_no_overflow``), checker ``a_log_bound``
      - passes
    * - DR-review-1
      - A split-mode resync could wait for ever without a fault. The trailing fence closes at
@@ -951,9 +956,102 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        consecutive lead cycles), and no trailing core can then retire the WFI by its bound at
        L = 8 to 10.
      - low, documented limit
-     - No design change. The core contract now forbids a read of a record after a WFI
-       before the cycle after that WFI retires (DR-haltwake-2), so an ordinary answer comes
-       in time. The cut-off paragraph lists what is left, a read of illegal form answered in
-       the second cycle, and the README lists it among the known issues.
-     - core monitor check of the contract rule in every top-level test
-     - documented
+     - The pace limit of the lead fence (DR-pace-2) follows the trailing core's reads of the
+       loads before the WFI and holds the lead until the load after it can meet its cut-off.
+     - ``test_pace_wake_fault_l8``, ``_l9``, ``_l10``
+     - passes
+   * - DR-pace-1
+     - The flush logged the wake event at E only for a read presented after the cycle of WFI
+       E. A lead that wakes at once can present the read of E + 1 in that cycle, and a halt
+       before E + 1 retires left the replay with a retained entry and no event, so the lead
+       slept at E for ever. A first draft of the mend also dropped the contract rule on reads
+       after a WFI, which let a read come before the WFI retires and gave the same hang.
+     - high, hang
+     - The wake lines and the flush event count a read from the cycle of the WFI record on.
+       The core contract keeps a read of a record after a WFI from before the cycle in which
+       the WFI retires.
+     - ``test_wfi_cycle_read_*``, ``unit_irq_replay_halt_wake_at_wfi`` (both simulators),
+       irq_replay proof property ``p_halt_wake``
+     - passes
+   * - DR-pace-2
+     - The trailing AR takes one read a cycle and answers in the third cycle, while the lead
+       retires two load-class records a cycle from reads it accepted earlier. At L = 9 a lead
+       that retired eight loads in four cycles left the fastest trailing core reading the
+       last one in 184 and retiring it in 188, after its cut-off 187. A load shortly before
+       an IRQ trap or a WFI does the same through the event.
+     - high, false faults, safe state in detect-only mode
+     - The lead fence keeps a schedule of the fastest trailing core and holds the lead, or
+       lets one record through, when a record it could retire next would miss its cut-off
+       in that schedule.
+     - ``test_pace_burst_*``, ``test_pace_random_*``, ``test_pace_irq_*``,
+       ``test_pace_nmi_l8``, ``test_pace_replay_l8``, ``unit_lead_pace_*``
+     - passes
+   * - DR-pace-3
+     - A replay can end by the idle count while the lead waits at ARREADY. After two
+       rollbacks with a device slower than 64 cycles, the open reads and orphans reach 16,
+       the lead's next read is refused, the lead retires nothing and the count runs out, so
+       a legal lead gets a replay fault.
+     - medium, false replay fault
+     - Not changed. The README lists it among the known issues.
+     - none
+     - open
+   * - DR-pace-4
+     - The idle count said both that no limit may hold the lead and that the pace limit does
+       not stop the count, so its 64th cycle had two readings.
+     - medium, specification
+     - A cycle counts whether or not the pace limit also holds the lead, which is what the
+       design does.
+     - none, wording only
+     - fixed
+   * - DR-pace-5
+     - The lines were masked "while ``halt_req`` is high" in one sentence and from the cycle
+       after its rise to the cycle of its fall in the next.
+     - low, specification
+     - The halt mask sentence alone gives the window.
+     - none, wording only
+     - fixed
+   * - DR-pace-6
+     - The first draft of the limit considered every record as possibly load-class and every
+       record as possibly an event. With a line high and not enabled, a lead at L = 8
+       retiring a load and another record each cycle ran at half rate, and a replaying lead
+       got one load every five cycles.
+     - low, performance
+     - The limit considers only the choices that the core contract allows. A load never
+       follows a trap, a WFI or a store in the same cycle, and a trap record is never
+       load-class.
+     - ``test_pace_cost_l8``, ``test_pace_cost_l12``, ``unit_lead_pace_*``
+     - passes
+   * - DR-pace-7
+     - With the fence at ``lead_last`` + 1 a lead with two records ready is held on the
+       second, and STAT_STALL did not count the cycle, so the model's stall count could
+       exceed it.
+     - low, statistics
+     - STAT_STALL also counts a cycle in which the pace limit sets the fence to
+       ``lead_last`` + 1.
+     - ``test_pace_cost_l8``
+     - passes
+   * - DR-pace-8
+     - The nearly-full limit said that nothing is appended during a replay, although a trap
+       that leaves the logged path appends its event while STATUS.REPLAY is high.
+     - low, specification
+     - The limit's reason is the mask, and the Replay section says that the event of such a
+       trap is appended in the cycle in which the events left are dropped.
+     - none, wording only
+     - fixed
+   * - DR-pace-9
+     - The condition for a possible trap named the synchronized lines without saying that
+       ``lead_irq`` of the next cycle is formed from them, and left open whether a WFI
+       retired in cycle c counts as the youngest record.
+     - low, specification
+     - The text gives both.
+     - none, wording only
+     - fixed
+   * - DR-pace-10
+     - The schedule let the trailing core read a load in the cycle it is admitted, although a
+       real core first writes every older store and reads only in the cycle after that
+       write. No miss was shown, but the margin was zero.
+     - medium, unproved bound
+     - The schedule writes each store in the cycle after it retires, one write a cycle, and
+       reads a later load no earlier than the cycle after that write.
+     - ``test_pace_random_*`` (stores between the loads), ``unit_lead_pace_*``
+     - passes
