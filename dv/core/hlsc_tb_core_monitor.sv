@@ -49,8 +49,6 @@ module hlsc_tb_core_monitor
   int unsigned      fresh_stores = 0;  // stores retired in this cycle
   bit               was_halted = 0;
   bit               loaded = 0;
-  bit               wfi_now = 0;  // a WFI retired in this cycle
-  logic [SEQ_W-1:0] wfi_seq = '0;
   logic [SEQ_W-1:0] ar_seq = '0;  // record of the read on AR
 
   read_t            reads[$];
@@ -144,7 +142,6 @@ module hlsc_tb_core_monitor
     fenced_refused = 0;
     was_halted     = 1'b0;
     loaded         = 1'b0;
-    wfi_now        = 1'b0;
     ar_waiting     = 1'b0;
     aw_waiting     = 1'b0;
     w_waiting      = 1'b0;
@@ -237,10 +234,6 @@ module hlsc_tb_core_monitor
     logic [SEQ_W-1:0] read_seq;
     bit               wfi;
     wfi = !rec.trap && rec.insn == INSN_WFI;
-    if (wfi) begin
-      wfi_now = 1'b1;
-      wfi_seq = rec.seq;
-    end
     if (reads.size() == 0 && !ar_waiting) return;
     read_seq = reads.size() != 0 ? reads[0].seq : ar_seq;
     if (is_interrupt_trap(rec))
@@ -298,17 +291,12 @@ module hlsc_tb_core_monitor
       tb_error($sformatf("%s: AW changed before it was accepted", NAME));
     if (core_w && w_waiting && (!bus.m_wvalid || {bus.m_wdata, bus.m_wstrb} != w_shown))
       tb_error($sformatf("%s: W changed before it was accepted", NAME));
-    // A read is first presented only for a record its fence admits, and not in
-    // the cycle a WFI retires
+    // A read is first presented only for a record its fence admits
     if (core_ar && bus.m_arvalid && !ar_waiting) begin
       ar_seq = next_seq + SEQ_W'(reads.size());
       if (bus.fence_en && !seq_at_or_before(ar_seq, bus.fence_seq))
         tb_error($sformatf("%s: read of %h for record %h presented past the fence at %h", NAME,
                            bus.m_araddr, ar_seq, bus.fence_seq));
-      if (wfi_now)
-        tb_error($sformatf({"%s: read of %h for record %h presented in cycle %0d, in which ",
-                            "WFI record %h retired"}, NAME, bus.m_araddr, ar_seq, cycle,
-                           wfi_seq));
     end
     ar_waiting = core_ar && bus.m_arvalid && !bus.m_arready;
     aw_waiting = core_w && bus.m_awvalid && !bus.m_awready;
@@ -409,7 +397,6 @@ module hlsc_tb_core_monitor
 
       cycle++;
       fresh_stores = 0;
-      wfi_now      = 1'b0;
       last_before  = next_seq - 1'b1;
       if (bus.cmt_valid == 2'b10) tb_error($sformatf("%s: slot 1 retired without slot 0", NAME));
       for (int slot = 0; slot < 2; slot++) begin

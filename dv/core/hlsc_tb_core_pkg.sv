@@ -153,6 +153,7 @@ package hlsc_tb_core_pkg;
     bit              wake_latch = 1'b0;             // wake on the first cycle of the condition
     int unsigned     mret_bubble = 0;               // cycles with no retirement after an MRET
     int unsigned     reads_max = 1;                 // open reads, above 1 read ahead over a run of loads
+    bit              read_at_wfi = 1'b1;            // a load after a WFI that wakes at once reads in its cycle
 
     // Two retirements in every cycle that nothing holds
     function void full_rate();
@@ -892,8 +893,8 @@ package hlsc_tb_core_pkg;
         return RET_WAIT;
 
       if (access.kind == ACC_LOAD) begin
-        // A load after a WFI that woke at once is presented from the next cycle
-        if (wfi_retired) return RET_WAIT;
+        // Without the knob, a load after a WFI that woke at once waits for the next cycle
+        if (wfi_retired && !knobs.read_at_wfi) return RET_WAIT;
 
         // The port rules let a load out once the last W beat of every older write is in
         if (store_queue.size() != 0 &&
