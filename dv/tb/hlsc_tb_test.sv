@@ -299,6 +299,7 @@ module hlsc_tb_test
 `include "hlsc_tb_tests_nmi.svh"
 `include "hlsc_tb_tests_reset.svh"
 `include "hlsc_tb_tests_order.svh"
+`include "hlsc_tb_tests_wake_read.svh"
 
   initial begin
     rst_n = 1'b0;

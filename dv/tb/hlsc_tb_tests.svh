@@ -1258,6 +1258,7 @@
         if (!found) run_nmi_test(name, found);
         if (!found) run_reset_test(name, found);
         if (!found) run_order_test(name, found);
+        if (!found) run_wake_read_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
