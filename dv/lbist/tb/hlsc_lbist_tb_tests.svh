@@ -336,6 +336,13 @@
       passing_run("P 37", make_profile(37, 2, 2, 2));
     endtask
 
+    // The largest pattern count
+    task test_long_run();
+      reset_dut(3, 1'b0);
+      wait_cycles(30);
+      passing_run("P 65535", make_profile(65535, 1, 1, 1));
+    endtask
+
     // FAULTS
     // Short runs keep every fault run cheap
     function profile_t fault_profile(input int unsigned pulses);
@@ -1020,6 +1027,7 @@
       "test_patterns_1": tests_a.test_patterns_1();
       "test_patterns_2": tests_a.test_patterns_2();
       "test_short_run": tests_a.test_short_run();
+      "test_long_run": tests_a.test_long_run();
       "test_fault_stuck": tests_a.test_fault_stuck();
       "test_fault_transition": tests_a.test_fault_transition();
       "test_fault_random": tests_a.test_fault_random();
