@@ -156,6 +156,7 @@ package hlsc_tb_core_pkg;
     int unsigned     reads_max = 1;                 // open reads, above 1 read ahead over a run of loads
     int unsigned     hold_reads = 0;                // a run of loads retires once this many reads are answered
     bit              misaligned_reads = 1'b0;       // misaligned loads are read and fault on SLVERR
+    bit              read_at_wfi = 1'b1;            // a load after a WFI that wakes at once reads in its cycle
 
     // Two retirements in every cycle that nothing holds
     function void full_rate();
@@ -903,8 +904,8 @@ package hlsc_tb_core_pkg;
         return RET_WAIT;
 
       if (access.kind == ACC_LOAD) begin
-        // A load after a WFI that woke at once is presented from the next cycle
-        if (wfi_retired) return RET_WAIT;
+        // Without the knob, a load after a WFI that woke at once waits for the next cycle
+        if (wfi_retired && !knobs.read_at_wfi) return RET_WAIT;
 
         // The port rules let a load out once the last W beat of every older write is in
         if (store_queue.size() != 0 &&
