@@ -69,6 +69,7 @@ typedef struct {
   int latency;
   int64_t store_no;   /* store-buffer entry of a STORE record, else -1 */
   int64_t load_no;    /* load-queue entry of a load-class record, else -1 */
+  int64_t pace;       /* trailing cycle by the certain schedule, PACE_NONE outside lockstep */
   int64_t hold_start; /* evaluation cycle at which its write was first missing */
   int64_t room;       /* evaluations with room since the hold started */
   int64_t room_at;    /* report cycle of the last one counted */
@@ -217,6 +218,18 @@ typedef struct {
   int64_t lead_r;
   int lead_done;
 } event_t;
+
+/* PACE SCHEDULE OF THE FASTEST TRAILING CORE */
+#define PACE_NONE (INT64_MIN / 4)
+enum { PACE_OPEN, PACE_ONE, PACE_CLOSED };
+
+typedef struct {
+  int64_t last;       /* trailing cycle of the last record */
+  int64_t before;     /* and of the record before it */
+  int64_t read;       /* read cycle of the last load-class record */
+  int64_t floor;      /* admission floor of the last event record */
+  int after_wfi;      /* the last record is a WFI */
+} pace_t;
 
 /* EXPECTED PORT EFFECT OF A FAULT */
 typedef struct {
@@ -427,7 +440,7 @@ static struct {
   int lead_nmi_or;
   uint32_t wake_irq_or;      /* lines of its wake event, up to its first read */
   int wake_nmi_or;
-  int wake_read_seen;        /* the lead presented a read after its WFI record */
+  int wake_read_seen;        /* the lead presented a read from the cycle of its WFI record on */
   int lead_kept;             /* woken lead keeps its lines and NMI until its next boundary */
   uint32_t lead_kept_irq;
   int lead_kept_nmi;
@@ -522,6 +535,21 @@ static struct {
   int nmi_in;
   int rec_this_cycle[2];
 
+  /* Pace limit. Index 0 keeps the schedule from the inputs that certainly hold and
+     index 1 from every input that may hold, so the design's fence lies between them. */
+  pace_t pace[2];
+  int pace_need[2];          /* lead fence of the next cycle by each schedule */
+  int pace_traps[2];         /* a trap could reach the lead in this cycle */
+  int pace_replay[2];        /* STATUS.REPLAY in this cycle */
+  int pace_records;          /* lead records of this cycle taken into the schedule */
+  int pace_outside;          /* one of them lies outside the choices of the certain schedule */
+  int pace_nmi[2];           /* NMIs pending behind the synchronizer, fewest and most */
+  int pace_nmi_takes;        /* lead NMI traps of this cycle that take a pending NMI */
+  int64_t halt_fall_at;
+  int64_t replay_reads_base; /* lead reads and load-class records at the last flush */
+  int64_t replay_loads_base;
+  int64_t loads_hist[2];     /* load-class records at the end of the last two cycles */
+
   /* Hold tracking for the lead fence and the write timeout */
   int64_t last_hold_cycle;
   int room_free_hist[HIST];  /* a free store-buffer entry in the next cycle */
@@ -544,6 +572,7 @@ static struct {
   int64_t halt_sb_full;
   int64_t evt_record_cycle;  /* port cycle of the last lead record that logged an event */
   int64_t evt_hold_until;    /* last cycle of the lead fence's hold after that record */
+  int evt_hold_optional;     /* logged while STATUS.REPLAY may still be high */
   int64_t replay_hold_from;  /* a replaying lead retired S + 1 on the logged path */
   int64_t halt_werr;
   int64_t slot1_only;
@@ -1319,6 +1348,9 @@ static void event_log(uint16_t seq, int kind, uint32_t lines, int nmi) {
   ev->created = m.cycle;
   m.evt_record_cycle = m.cycle;
   m.evt_hold_until = m.cycle + 5;
+  /* An event logged after the lead left the logged path holds nothing while STATUS.REPLAY
+     is still high, and it falls two to four cycles after the end */
+  m.evt_hold_optional = m.cycle <= m.replay_end_at + 3;
   ev->trail_u = -1;
   ev->trail_step1 = -1;
   ev->trail_r = -1;
@@ -1393,6 +1425,11 @@ static void evaluate(void) {
 
     if (m.cycle < tmin) break;
     if (!t->valid || t->rec.cycle > l->rec.cycle + l->latency - 1) {
+      if (t->valid && t->rec.cycle <= l->pace)
+        error(REF_CAT_PORT, "timing fault at %04x although the trailing core kept the pace "
+                            "schedule (trailing cycle %lld, schedule %lld, cut-off %lld)",
+              l->rec.seq, (long long)t->rec.cycle, (long long)l->pace,
+              (long long)(l->rec.cycle + l->latency - 1));
       record_fault(l, SRC_TIMING, 0, tmin, tmax);
       break;
     }
@@ -2236,8 +2273,8 @@ static void start_halt(void) {
   sb_discard_unverified();
 }
 
-/* A lead that presented a read after its last WFI woke there, and the replay must wake it
-   at E again. The flush ends in the cycle before the first load cycle. */
+/* A lead that presented a read in or after the cycle of its last WFI woke there, and the
+   replay must wake it at E again. The flush ends in the cycle before the first load cycle. */
 static void flush_wake_event(void) {
   if (m.halt.kind != HALT_ROLLBACK || !lockstep()) return;
   if (!m.lead_wfi_valid || !m.wake_read_seen || m.lead_wfi_seq != m.halt.lead_close) return;
@@ -2386,6 +2423,9 @@ static void end_halt(void) {
   m.lq_head = m.lq_tail;
   m.load_records = m.lq_tail;
   m.trail_lq_next = m.lq_tail;
+  m.replay_reads_base = m.rd_tail;
+  m.replay_loads_base = m.load_records;
+  m.loads_hist[0] = m.loads_hist[1] = m.load_records;
   m.rollbacks++;
   m.stat_rollback++;
   m.rollback_rising = 0;
@@ -2431,6 +2471,8 @@ static void replay_end(int early, const char *why) {
       if (m.evt[i].kind == EVT_NMI) {
         if (m.nmi_latch == 0) m.nmi_latch_at = m.cycle;
         if (m.nmi_latch < 3) m.nmi_latch++;
+        for (int k = 0; k < 2; k++)
+          if (m.pace_nmi[k] < 3) m.pace_nmi[k]++;
       }
       event_remove(i);
     }
@@ -2563,9 +2605,11 @@ static void check_lead_outputs(void) {
                           "expected held at %04x", m.fence_en[0], m.fence_seq[0],
             (long long)(m.cycle - m.replay_hold_from), m.lead_last_now);
     if (ev) {
+      uint16_t one_more = (uint16_t)(m.lead_last_now + 1u);
       delivery_expect(ev, 1, &fence, &lines, &nmi);
       if (!m.fence_en[0] || !seq_at_or_before(m.fence_seq[0], fence) ||
-          (m.fence_seq[0] != fence && m.fence_seq[0] != m.lead_last_now))
+          (m.fence_seq[0] != fence && m.fence_seq[0] != m.lead_last_now &&
+           !(m.fence_seq[0] == one_more && m.pace_need[1] != PACE_OPEN)))
         error(REF_CAT_IRQ, "lead fence %d/%04x in a replay, expected %04x", m.fence_en[0],
               m.fence_seq[0], fence);
     }
@@ -2615,26 +2659,39 @@ static void check_lead_fence(void) {
   int64_t pending_writes = m.store_records - m.sb_tail;
   int64_t free_entries = SB_ENTRIES - sb_occupancy();
   int64_t shim = m.lead_tail - m.lead_head;
+  uint16_t one_more = (uint16_t)(m.lead_last_now + 1u);
   /* The hold after a replayed S + 1 outlasts a replay that ends with that record */
-  int held_after_event = (m.evt_record_cycle > 0 && m.cycle > m.evt_record_cycle &&
-                          m.cycle <= m.evt_hold_until) ||
-                         (m.replay_hold_from > 0 && m.cycle > m.replay_hold_from &&
-                          m.cycle <= m.replay_hold_from + 5);
-  if (held_after_event && !m.fence_en[0] && !m.resync_req && !m.replay && !m.safe)
+  int held_by_event = m.evt_record_cycle > 0 && m.cycle > m.evt_record_cycle &&
+                      m.cycle <= m.evt_hold_until;
+  int held_by_replay = m.replay_hold_from > 0 && m.cycle > m.replay_hold_from &&
+                       m.cycle <= m.replay_hold_from + 5;
+  int held_after_event = held_by_event || held_by_replay;
+  int must_hold = ((held_by_event && !m.evt_hold_optional) || held_by_replay) && !m.resync_req &&
+                  !m.replay && !m.safe;
+  if (must_hold && !m.fence_en[0])
     error(REF_CAT_PORT, "lead fence open %lld cycles after a record that logged an event",
           (long long)(m.cycle - m.evt_record_cycle));
   if (!m.fence_en[0]) return;
   /* STATUS.REPLAY stays high for a cycle after the 64th cycle without progress, and in
      that cycle the lead fence can still stand at S + 1 of step 2 */
-  if (m.cycle <= m.replay_end_at + 1 && m.fence_seq[0] == (uint16_t)(m.lead_last_now + 1u))
+  if (m.cycle <= m.replay_end_at + 1 && m.fence_seq[0] == one_more) return;
+
+  /* Only the pace limit lets one more record through, and the other limits take the
+     earlier number */
+  if (m.fence_seq[0] == one_more) {
+    if (m.pace_need[1] == PACE_OPEN)
+      error(REF_CAT_PORT, "lead fence at lead_last + 1 (%04x) with no pace limit in force",
+            one_more);
+    else if (must_hold)
+      error(REF_CAT_PORT, "lead fence at lead_last + 1 (%04x) %lld cycles after a record that "
+                          "logged an event", one_more, (long long)(m.cycle - m.evt_record_cycle));
     return;
+  }
   if (m.fence_seq[0] != m.lead_last_now)
     error(REF_CAT_PORT, "lead fence closed at %04x, lead_last is %04x", m.fence_seq[0],
           m.lead_last_now);
   if (m.resync_req || m.replay || m.safe) return;
-
-  /* The lead is held for one cycle after a record that logs an event */
-  if (held_after_event) return;
+  if (held_after_event || m.pace_need[1] == PACE_CLOSED) return;
 
   /* A sleeping lead that has seen a line or the NMI keeps them, and is held
      instead while the log is nearly full */
@@ -2645,6 +2702,138 @@ static void check_lead_fence(void) {
       free_entries >= pending_writes + 8 + 4)
     error(REF_CAT_PORT, "lead fence closed with %lld records in the shim and %lld free entries",
           (long long)shim, (long long)free_entries);
+}
+
+/* PACE LIMIT */
+static int64_t pace_add(pace_t *s, int64_t lead_cycle, int event, int load, int replay) {
+  int64_t b = replay ? 3 : 1, g = replay ? 3 : 2;
+  int64_t admit = event ? max64(max64(s->last + 1, lead_cycle + g), s->floor)
+                        : max64(lead_cycle + b, s->floor);
+  int64_t next = max64(s->last, s->before + 1);
+  int64_t t;
+  if (load) {
+    s->read = max64(admit, s->read + 1);
+    t = max64(s->read + 4, next);
+    if (event) s->floor = s->read + 1;
+  } else {
+    t = max64(admit, next);
+    if (event) s->floor = t + 1;
+  }
+  s->before = s->last;
+  s->last = t;
+  return t;
+}
+
+static void pace_restart(pace_t *s) {
+  s->last = s->before = s->read = s->floor = PACE_NONE;
+  s->after_wfi = 0;
+}
+
+/* Fence for lead cycle p over every choice of one or two records */
+static int pace_fence(const pace_t *s, int64_t p, int traps, int replay) {
+  int64_t cut = p + m.latency - 1;
+  int single = 1, pair = 1;
+  for (int first = 0; first < 4; first++) {
+    int event = first >> 1;
+    pace_t one = *s;
+    if (event ? !s->after_wfi && !traps : s->after_wfi) continue;
+    if (pace_add(&one, p, event, first & 1, replay) > cut) single = 0;
+    for (int second = 0; second < 4; second++) {
+      pace_t two = one;
+      if ((second >> 1) && !traps) continue;
+      if (pace_add(&two, p, second >> 1, second & 1, replay) > cut) pair = 0;
+    }
+  }
+  return pair ? PACE_OPEN : single ? PACE_ONE : PACE_CLOSED;
+}
+
+/* Takes a lead record into both schedules and returns its trailing cycle by the certain one */
+static int64_t pace_record(const rec_t *r, int step2) {
+  int trap = r->kind == KIND_TRAP && (r->trap_kind == TRAP_IRQ || r->trap_kind == TRAP_NMI);
+  int allowed = m.pace_need[0] == PACE_OPEN ? 2 : m.pace_need[0] == PACE_ONE;
+  int64_t cut = m.cycle + m.latency - 1;
+  int64_t certain = PACE_NONE;
+  if (!lockstep()) return PACE_NONE;
+  for (int k = 1; k >= 0; k--) {
+    pace_t *s = &m.pace[k];
+    int event = trap || step2 || s->after_wfi;
+    if (k == 0 && event && !m.pace_traps[0] && !(m.pace_records == 0 && s->after_wfi))
+      m.pace_outside = 1;
+    certain = pace_add(s, m.cycle, event, load_class(r), m.pace_replay[k]);
+    s->after_wfi = r->kind == KIND_WFI;
+  }
+  m.pace_records++;
+  if (m.pace_records > allowed && certain > cut)
+    trace("pace overrun by lead record %04x, schedule %lld, cut-off %lld", r->seq,
+          (long long)certain, (long long)cut);
+
+  /* The schedule must keep every record it let through within its cut-off */
+  if (!m.pace_outside && m.pace_records <= allowed && certain > cut)
+    error(REF_CAT_PORT, "pace schedule admitted lead record %04x with trailing cycle %lld past "
+                        "its cut-off %lld", r->seq, (long long)certain, (long long)cut);
+  return certain;
+}
+
+/* The synchronized inputs of this cycle decide whether a trap can reach the lead in the
+   next one. A synchronized edge of nmi_in arrives two cycles after the edge at the pin. */
+static void pace_cycle_end(void) {
+  int64_t c = m.cycle;
+  int edge = m.nmi_in_hist[(c - 2 + HIST) % HIST] && !m.nmi_in_hist[(c - 3 + HIST) % HIST];
+  int nmi[2];
+  uint32_t sync = m.irq_in_hist[(c - 2 + HIST) % HIST] & 0xFu;
+  uint32_t werr1 = m.werr_hist[(c - 1 + HIST) % HIST], werr2 = m.werr_hist[(c - 2 + HIST) % HIST];
+  int werr[2], replay[2], next_replay[2], halt;
+
+  /* Pending NMIs. An edge in the cycle that takes the last one may be merged into it or not. */
+  for (int k = 0; k < 2; k++) {
+    int before = m.pace_nmi[k];
+    nmi[k] = before > 0 || edge;
+    m.pace_nmi[k] = before > m.pace_nmi_takes ? before - m.pace_nmi_takes : 0;
+    if (edge && (k == 0 ? before == 0 : m.pace_nmi[k] == 0)) m.pace_nmi[k] = 1;
+  }
+  m.pace_nmi_takes = 0;
+
+  /* Whether IRQ_STATUS.WERR is set in the first or second cycle after the B beat is open */
+  werr[0] = (werr1 & werr2 & 0x4u) != 0;
+  werr[1] = ((werr1 | m.irq_status_either) & 0x4u) != 0;
+
+  /* STATUS.REPLAY falls two to four cycles after the end of the replay */
+  replay[0] = m.pace_replay[0];
+  replay[1] = m.pace_replay[1];
+  next_replay[0] = m.replay || c + 1 <= m.replay_end_at + 1;
+  next_replay[1] = m.replay || c + 1 <= m.replay_end_at + 3;
+  halt = m.expect_halt.active || m.expect_safe.active || m.rollback_rising || m.resync_req ||
+         c <= m.halt_fall_at + 1;
+
+  m.pace_records = 0;
+  m.pace_outside = 0;
+  m.pace_replay[0] = next_replay[0];
+  m.pace_replay[1] = next_replay[1];
+  if (!lockstep() || m.halt_req[0]) {
+    pace_restart(&m.pace[0]);
+    pace_restart(&m.pace[1]);
+  }
+  m.pace_traps[0] = sync || werr[0] || nmi[0] || replay[0] || m.halt_req[0] || m.pace[0].after_wfi;
+  m.pace_traps[1] = m.pace_traps[0] || werr[1] || nmi[1] || replay[1] || halt ||
+                    m.pace[1].after_wfi;
+  for (int k = 0; k < 2; k++)
+    m.pace_need[k] = lockstep() ? pace_fence(&m.pace[k], c + 1, m.pace_traps[k], next_replay[k])
+                                : PACE_OPEN;
+  if (m.pace_need[0] != PACE_OPEN || m.pace_need[1] != PACE_OPEN)
+    trace("pace fence %d/%d traps %d/%d replay %d/%d last %lld before %lld read %lld floor %lld "
+          "wfi %d", m.pace_need[0], m.pace_need[1], m.pace_traps[0], m.pace_traps[1],
+          next_replay[0], next_replay[1], (long long)m.pace[0].last, (long long)m.pace[0].before,
+          (long long)m.pace[0].read, (long long)m.pace[0].floor, m.pace[0].after_wfi);
+}
+
+/* The lead fence never admits more than the certain schedule allows */
+static void pace_check_fence(void) {
+  uint16_t limit = m.pace_need[0] == PACE_ONE ? (uint16_t)(m.lead_last_now + 1u) : m.lead_last_now;
+  if (m.pace_need[0] == PACE_OPEN) return;
+  if (m.fence_en[0] && seq_at_or_before(m.fence_seq[0], limit)) return;
+  error(REF_CAT_PORT, "lead fence %d/%04x admits more than the pace limit, expected at or before "
+                      "%04x (lead_last %04x)", m.fence_en[0], m.fence_seq[0], limit,
+        m.lead_last_now);
 }
 
 /* RESET */
@@ -2737,6 +2926,9 @@ static void model_reset(void) {
   for (int i = 0; i < REG_HIST; i++) reg_hist_cycle[i] = -1;
   m.halt.rise = -1000;
   m.replay_end_at = -1000;
+  m.halt_fall_at = -1000;
+  pace_restart(&m.pace[0]);
+  pace_restart(&m.pace[1]);
 }
 
 /* LIFECYCLE */
@@ -2900,6 +3092,8 @@ void hlsc_ref_top(int safe_state, int fault_irq, int irq_in, int nmi_in) {
 /* RECORD ARRIVAL */
 static void lead_record(rec_t r) {
   lead_t *l;
+  event_t *replayed = lockstep() && m.replay ? lead_replay_event() : NULL;
+  int64_t pace;
   r.seq = m.lead_next;
   r.cycle = m.cycle;
   trace("lead %04x slot %d kind %d pc %08x val %08x", r.seq, r.slot, r.kind, r.pc, r.val);
@@ -2912,8 +3106,10 @@ static void lead_record(rec_t r) {
     m.first_lead_pc = r.pc;
     m.first_lead_pc_valid = 1;
   }
+  pace = pace_record(&r, replayed && r.seq == (uint16_t)(replayed->seq + 1u));
 
   if (!lockstep()) {
+    if (r.kind == KIND_TRAP && r.trap_kind == TRAP_NMI) m.pace_nmi_takes++;
     if (r.kind == KIND_STORE) m.store_records++;
     shadow_apply(&r);
     m.last_vseq = r.seq;
@@ -2943,6 +3139,7 @@ static void lead_record(rec_t r) {
       m.wfi_nmi++;
     }
     if (!m.replay_nmi_repeat) {
+      m.pace_nmi_takes++;
       m.nmi_taken_last = m.cycle;
       if (m.nmi_latch > 0) m.nmi_latch--;
       if (m.nmi_latch > 0) m.nmi_latch_at = m.cycle;
@@ -2958,7 +3155,7 @@ static void lead_record(rec_t r) {
     m.lead_nmi_or = m.core_nmi[0];
     m.wake_irq_or = m.core_irq[0];
     m.wake_nmi_or = m.core_nmi[0];
-    m.wake_read_seen = 0;
+    m.wake_read_seen = m.l_arvalid;
     m.lead_wfi_nmi_active = m.lead_nmi_active;
   } else {
     m.lead_wfi_valid = 0;
@@ -2976,6 +3173,7 @@ static void lead_record(rec_t r) {
   m.lead_deadline[r.seq] = l->deadline;
   l->store_no = r.kind == KIND_STORE ? m.store_records++ : -1;
   l->load_no = load_class(&r) ? m.load_records++ : -1;
+  l->pace = pace;
   l->hold_start = -1;
   l->room_at = -1;
   m.lead_tail++;
@@ -3472,6 +3670,7 @@ void hlsc_ref_end(int64_t cycle) {
     halt_answer_reads();
   }
   if (in_halt() && m.halt_req[0]) halt_cycle();
+  if (fall) m.halt_fall_at = cycle;
   if (fall && in_halt()) {
     end_halt();
     /* The fences are set for the new state in the cycle the halt request falls */
@@ -3486,6 +3685,7 @@ void hlsc_ref_end(int64_t cycle) {
     check_trailing_outputs();
     check_lead_outputs();
     if (!m.replay || lead_replay_event() == NULL) check_lead_fence();
+    pace_check_fence();
   }
 
   /* In lockstep the halt masks the lead's lines and NMI from the cycle after the rise */
@@ -3493,9 +3693,19 @@ void hlsc_ref_end(int64_t cycle) {
     uint32_t held = 0xFu;
     for (int k = 0; k <= 4; k++) held &= m.irq_in_hist[(cycle - k + HIST) % HIST];
     if (held != 0) m.halt_masked_lines++;
-    if (m.core_irq[0] || m.core_nmi[0])
-      error(REF_CAT_IRQ, "lead lines %02x NMI %d in a halt, expected masked", m.core_irq[0],
-            m.core_nmi[0]);
+    if (m.core_irq[0] || m.core_nmi[0]) {
+      uint16_t fence;
+      uint32_t lines = 0;
+      int nmi = 0;
+      event_t *ev = m.replay ? lead_replay_event() : NULL;
+      /* Step 2 of a replaying lead's event is not masked and ends at the flush. The cycle
+         its lines fall is not given, so they may last up to the first load cycle. */
+      if (ev && (m.halt.load_start < 0 || m.cycle == m.halt.load_start))
+        delivery_expect(ev, 1, &fence, &lines, &nmi);
+      if (m.core_irq[0] != lines || m.core_nmi[0] != nmi)
+        error(REF_CAT_IRQ, "lead lines %02x NMI %d in a halt, expected masked", m.core_irq[0],
+              m.core_nmi[0]);
+    }
   }
   if (!m.halt_req[0] &&
       ((m.fence_en[0] && m.fence_seq[0] == m.lead_last_now) || (m.l_arvalid && !m.l_arready) ||
@@ -3526,10 +3736,13 @@ void hlsc_ref_end(int64_t cycle) {
     if (m.evt[i].trail_e == cycle)
       m.evt[i].trail_e_add = m.replay || m.replay_end_at == cycle ? 3 : 2;
 
-  /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2 */
+  /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2.
+     A cycle counts only when every read accepted up to the cycle before belongs to a
+     load-class record retired two or more cycles before. */
   if (m.replay && !in_halt()) {
     event_t *held = lead_replay_event();
-    if (held && !now_obs.commit_valid[0][0] && lead_open_reads() == 0)
+    if (held && !now_obs.commit_valid[0][0] &&
+        m.rd_tail - m.replay_reads_base <= m.loads_hist[1] - m.replay_loads_base)
       m.replay_idle++;
     else
       m.replay_idle = 0;
@@ -3537,6 +3750,8 @@ void hlsc_ref_end(int64_t cycle) {
   } else {
     m.replay_idle = 0;
   }
+  m.loads_hist[1] = m.loads_hist[0];
+  m.loads_hist[0] = m.load_records;
 
   /* Core-side ports. A beat that was valid before a halt rose cannot change, so the
      start of each beat is kept. */
@@ -3646,6 +3861,8 @@ void hlsc_ref_end(int64_t cycle) {
           SRC_NAME[m.expect_safe.src], (long long)m.expect_safe.lo, (long long)m.expect_safe.hi);
     m.expect_safe.active = 0;
   }
+
+  pace_cycle_end();
 
   /* History */
   m.werr_hist[slot] = m.irq_status;
