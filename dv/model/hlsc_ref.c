@@ -227,8 +227,10 @@ typedef struct {
   int64_t last;       /* trailing cycle of the last record */
   int64_t before;     /* and of the record before it */
   int64_t read;       /* read cycle of the last load-class record */
+  int64_t write;      /* write cycle of the last store */
   int64_t floor;      /* admission floor of the last event record */
   int after_wfi;      /* the last record is a WFI */
+  int fresh;          /* no record since the schedule started */
 } pace_t;
 
 /* EXPECTED PORT EFFECT OF A FAULT */
@@ -543,6 +545,8 @@ static struct {
   int pace_replay[2];        /* STATUS.REPLAY in this cycle */
   int pace_records;          /* lead records of this cycle taken into the schedule */
   int pace_outside;          /* one of them lies outside the choices of the certain schedule */
+  int pace_first;            /* choice that stands for the first of them */
+  int pace_first_store;
   int pace_nmi[2];           /* NMIs pending behind the synchronizer, fewest and most */
   int pace_nmi_takes;        /* lead NMI traps of this cycle that take a pending NMI */
   int64_t halt_fall_at;
@@ -568,6 +572,7 @@ static struct {
   int64_t werr_count;
   int64_t replay_faults;
   int64_t stall;
+  int64_t stall_maybe;       /* cycles at lead_last + 1 that the design may count or not */
   int64_t mismatch_irq;
   int64_t halt_sb_full;
   int64_t evt_record_cycle;  /* port cycle of the last lead record that logged an event */
@@ -1004,6 +1009,18 @@ static void reg_check_read(uint32_t addr, uint32_t rdata) {
     return;
   }
   window = reg_window(addr);
+  if (addr == R_STAT_STALL && m.stall_maybe > 0) {
+    int64_t low = m.stall, high = m.stall + m.stall_maybe;
+    for (int back = 0; back <= window; back++) {
+      int slot = (int)((m.cycle - back + REG_HIST * 4) % REG_HIST);
+      if (reg_hist_cycle[slot] == m.cycle - back && reg_hist[slot][addr / 4] < low)
+        low = reg_hist[slot][addr / 4];
+    }
+    if (rdata < sat32((uint64_t)low) || rdata > sat32((uint64_t)high))
+      error(REF_CAT_REG, "read of 0x%03x gave %08x, expected %lld to %lld", addr, rdata,
+            (long long)low, (long long)high);
+    return;
+  }
   if (window == 0) {
     uint32_t img[REG_WORDS];
     reg_image(img);
@@ -2705,46 +2722,110 @@ static void check_lead_fence(void) {
 }
 
 /* PACE LIMIT */
-static int64_t pace_add(pace_t *s, int64_t lead_cycle, int event, int load, int replay) {
+enum { CHOICE_LOAD, CHOICE_EVENT, CHOICE_LOAD_EVENT, CHOICE_WFI, CHOICE_COUNT };
+
+static int64_t pace_add(pace_t *s, int64_t lead_cycle, int event, int load, int store, int replay) {
   int64_t b = replay ? 3 : 1, g = replay ? 3 : 2;
   int64_t admit = event ? max64(max64(s->last + 1, lead_cycle + g), s->floor)
                         : max64(lead_cycle + b, s->floor);
   int64_t next = max64(s->last, s->before + 1);
   int64_t t;
   if (load) {
-    s->read = max64(admit, s->read + 1);
+    s->read = max64(max64(admit, s->read + 1), s->write + 1);
     t = max64(s->read + 4, next);
     if (event) s->floor = s->read + 1;
   } else {
     t = max64(admit, next);
     if (event) s->floor = t + 1;
   }
+  if (store) s->write = max64(t + 1, s->write + 1);
   s->before = s->last;
   s->last = t;
   return t;
 }
 
 static void pace_restart(pace_t *s) {
-  s->last = s->before = s->read = s->floor = PACE_NONE;
+  s->last = s->before = s->read = s->write = s->floor = PACE_NONE;
   s->after_wfi = 0;
+  s->fresh = 1;
 }
 
-/* Fence for lead cycle p over every choice of one or two records */
-static int pace_fence(const pace_t *s, int64_t p, int traps, int replay) {
-  int64_t cut = p + m.latency - 1;
-  int single = 1, pair = 1;
-  for (int first = 0; first < 4; first++) {
-    int event = first >> 1;
+/* A design that resumes from a halt may still take a WFI as the youngest record, so the
+   certain schedule leaves out the rows that need a youngest record other than a WFI */
+static int pace_first_considered(const pace_t *s, int certain, int traps, int first) {
+  int not_wfi = !s->after_wfi && !(certain && s->fresh);
+  switch (first) {
+  case CHOICE_LOAD: case CHOICE_WFI: return not_wfi;
+  case CHOICE_EVENT: return traps;
+  default: return s->after_wfi || s->fresh;
+  }
+}
+
+static int pace_second_considered(int traps, int first, int second) {
+  if (second == CHOICE_EVENT) return traps;
+  return second == CHOICE_LOAD && (first == CHOICE_LOAD || first == CHOICE_LOAD_EVENT);
+}
+
+static int64_t pace_choice(pace_t *s, int64_t p, int choice, int replay) {
+  return pace_add(s, p, choice == CHOICE_EVENT || choice == CHOICE_LOAD_EVENT,
+                  choice == CHOICE_LOAD || choice == CHOICE_LOAD_EVENT, 0, replay);
+}
+
+/* Latest trailing cycle over the single records or the pairs, and the choice that gives it */
+static int64_t pace_worst(const pace_t *s, int certain, int64_t p, int traps, int replay, int pairs,
+                          int *worst_first, int *worst_second) {
+  int64_t worst = PACE_NONE;
+  for (int first = 0; first < CHOICE_COUNT; first++) {
     pace_t one = *s;
-    if (event ? !s->after_wfi && !traps : s->after_wfi) continue;
-    if (pace_add(&one, p, event, first & 1, replay) > cut) single = 0;
-    for (int second = 0; second < 4; second++) {
+    int64_t t;
+    if (!pace_first_considered(s, certain, traps, first)) continue;
+    t = pace_choice(&one, p, first, replay);
+    if (!pairs && t > worst) {
+      worst = t;
+      *worst_first = first;
+      *worst_second = -1;
+    }
+    for (int second = 0; pairs && second < CHOICE_COUNT; second++) {
       pace_t two = one;
-      if ((second >> 1) && !traps) continue;
-      if (pace_add(&two, p, second >> 1, second & 1, replay) > cut) pair = 0;
+      if (!pace_second_considered(traps, first, second)) continue;
+      t = pace_choice(&two, p, second, replay);
+      if (t > worst) {
+        worst = t;
+        *worst_first = first;
+        *worst_second = second;
+      }
     }
   }
-  return pair ? PACE_OPEN : single ? PACE_ONE : PACE_CLOSED;
+  return worst;
+}
+
+/* Fence for lead cycle p */
+static int pace_fence(const pace_t *s, int certain, int64_t p, int traps, int replay) {
+  int64_t cut = p + m.latency - 1;
+  int first, second;
+  if (pace_worst(s, certain, p, traps, replay, 1, &first, &second) <= cut) return PACE_OPEN;
+  if (pace_worst(s, certain, p, traps, replay, 0, &first, &second) <= cut) return PACE_ONE;
+  return PACE_CLOSED;
+}
+
+/* A record that is neither load-class nor an event record gives no later cycles than a load
+   in its place, or than an event record behind an event record or a WFI. A load behind a
+   store in the same cycle is outside the choices. */
+static int pace_covered(const rec_t *r, int event, int load) {
+  const pace_t *s = &m.pace[0];
+  int traps = m.pace_traps[0];
+  int choice = event ? (load ? CHOICE_LOAD_EVENT : CHOICE_EVENT)
+                     : load || r->kind != KIND_WFI ? CHOICE_LOAD : CHOICE_WFI;
+  if (m.pace_records == 0) {
+    m.pace_first = choice;
+    m.pace_first_store = r->kind == KIND_STORE;
+    return pace_first_considered(s, 1, traps, choice);
+  }
+  if (load && m.pace_first_store) return 0;
+  if (!event && !load)
+    choice = m.pace_first == CHOICE_EVENT || m.pace_first == CHOICE_WFI ? CHOICE_EVENT
+                                                                          : CHOICE_LOAD;
+  return pace_second_considered(traps, m.pace_first, choice);
 }
 
 /* Takes a lead record into both schedules and returns its trailing cycle by the certain one */
@@ -2757,10 +2838,11 @@ static int64_t pace_record(const rec_t *r, int step2) {
   for (int k = 1; k >= 0; k--) {
     pace_t *s = &m.pace[k];
     int event = trap || step2 || s->after_wfi;
-    if (k == 0 && event && !m.pace_traps[0] && !(m.pace_records == 0 && s->after_wfi))
-      m.pace_outside = 1;
-    certain = pace_add(s, m.cycle, event, load_class(r), m.pace_replay[k]);
+    if (k == 0 && !pace_covered(r, event, load_class(r))) m.pace_outside = 1;
+    certain = pace_add(s, m.cycle, event, load_class(r), r->kind == KIND_STORE,
+                       m.pace_replay[k]);
     s->after_wfi = r->kind == KIND_WFI;
+    s->fresh = 0;
   }
   m.pace_records++;
   if (m.pace_records > allowed && certain > cut)
@@ -2815,25 +2897,57 @@ static void pace_cycle_end(void) {
   }
   m.pace_traps[0] = sync || werr[0] || nmi[0] || replay[0] || m.halt_req[0] || m.pace[0].after_wfi;
   m.pace_traps[1] = m.pace_traps[0] || werr[1] || nmi[1] || replay[1] || halt ||
-                    m.pace[1].after_wfi;
+                    m.pace[1].after_wfi || m.pace[1].fresh;
   for (int k = 0; k < 2; k++)
-    m.pace_need[k] = lockstep() ? pace_fence(&m.pace[k], c + 1, m.pace_traps[k], next_replay[k])
+    m.pace_need[k] = lockstep() ? pace_fence(&m.pace[k], k == 0, c + 1, m.pace_traps[k],
+                                             next_replay[k])
                                 : PACE_OPEN;
   if (m.pace_need[0] != PACE_OPEN || m.pace_need[1] != PACE_OPEN)
     trace("pace fence %d/%d traps %d/%d replay %d/%d last %lld before %lld read %lld floor %lld "
-          "wfi %d", m.pace_need[0], m.pace_need[1], m.pace_traps[0], m.pace_traps[1],
+          "write %lld wfi %d", m.pace_need[0], m.pace_need[1], m.pace_traps[0], m.pace_traps[1],
           next_replay[0], next_replay[1], (long long)m.pace[0].last, (long long)m.pace[0].before,
-          (long long)m.pace[0].read, (long long)m.pace[0].floor, m.pace[0].after_wfi);
+          (long long)m.pace[0].read, (long long)m.pace[0].floor, (long long)m.pace[0].write,
+          m.pace[0].after_wfi);
 }
 
 /* The lead fence never admits more than the certain schedule allows */
 static void pace_check_fence(void) {
+  static const char *const names[CHOICE_COUNT] = {"load", "event", "load-class event", "WFI"};
   uint16_t limit = m.pace_need[0] == PACE_ONE ? (uint16_t)(m.lead_last_now + 1u) : m.lead_last_now;
+  int first = 0, second = -1;
+  int64_t worst;
   if (m.pace_need[0] == PACE_OPEN) return;
   if (m.fence_en[0] && seq_at_or_before(m.fence_seq[0], limit)) return;
+  worst = pace_worst(&m.pace[0], 1, m.cycle, m.pace_traps[0], m.pace_replay[0],
+                     m.pace_need[0] == PACE_ONE, &first, &second);
   error(REF_CAT_PORT, "lead fence %d/%04x admits more than the pace limit, expected at or before "
-                      "%04x (lead_last %04x)", m.fence_en[0], m.fence_seq[0], limit,
-        m.lead_last_now);
+                      "%04x (lead_last %04x), %s%s%s trails in %lld past cut-off %lld",
+        m.fence_en[0], m.fence_seq[0], limit, m.lead_last_now, names[first],
+        second < 0 ? "" : " then ", second < 0 ? "" : names[second], (long long)worst,
+        (long long)(m.cycle + m.latency - 1));
+}
+
+/* LEAD STALLS */
+/* A fence at lead_last + 1 counts when the pace limit sets it. In a replay the logged event
+   can give the same number, and which limit the design takes it from is open. */
+static void stall_count(void) {
+  uint16_t one_more = (uint16_t)(m.lead_last_now + 1u);
+  event_t *ev = m.replay ? lead_replay_event() : NULL;
+  uint16_t fence = 0;
+  uint32_t lines = 0;
+  int nmi = 0;
+  if ((m.fence_en[0] && m.fence_seq[0] == m.lead_last_now) || (m.l_arvalid && !m.l_arready) ||
+      (m.l_awvalid && !m.l_awready) || (m.l_wvalid && !m.l_wready)) {
+    m.stall++;
+    return;
+  }
+  if (!lockstep() || !m.fence_en[0] || m.fence_seq[0] != one_more) return;
+  if (ev) delivery_expect(ev, 1, &fence, &lines, &nmi);
+  if (m.pace_need[1] == PACE_OPEN || (!m.replay && m.cycle <= m.replay_end_at + 1) ||
+      (ev && fence == one_more))
+    m.stall_maybe++;
+  else
+    m.stall++;
 }
 
 /* RESET */
@@ -3707,10 +3821,7 @@ void hlsc_ref_end(int64_t cycle) {
               m.core_nmi[0]);
     }
   }
-  if (!m.halt_req[0] &&
-      ((m.fence_en[0] && m.fence_seq[0] == m.lead_last_now) || (m.l_arvalid && !m.l_arready) ||
-       (m.l_awvalid && !m.l_awready) || (m.l_wvalid && !m.l_wready)))
-    m.stall++;
+  if (!m.halt_req[0]) stall_count();
   if (m.fault_irq != ((m.irq_status & m.irq_enable) != 0) &&
       m.fault_irq != m.prev_fault_irq_expected) {
     int unsure = 0;
