@@ -970,7 +970,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - The wake lines and the flush event count a read from the cycle of the WFI record on.
        The core contract keeps a read of a record after a WFI from before the cycle in which
        the WFI retires.
-     - ``test_wfi_cycle_read_*``, ``unit_irq_replay_halt_wake_at_wfi`` (both simulators),
+     - ``test_wake_read_*``, ``unit_irq_replay_halt_wake_at_wfi`` (both simulators),
        irq_replay proof property ``p_halt_wake``
      - passes
    * - DR-pace-2
