@@ -1036,6 +1036,8 @@ static void reg_check_read(uint32_t addr, uint32_t rdata) {
     if (reg_hist_cycle[slot] != m.cycle - back) continue;
     ok_bits |= ~(rdata ^ reg_hist[slot][addr / 4]);
   }
+  /* STATUS.REPLAY falls up to four cycles after the event that ends the replay */
+  if (addr == R_STATUS && m.replay_end_at >= m.cycle - 4) ok_bits |= 0x20u;
   if (addr == R_IRQ_STATUS) {
     for (int bit = 0; bit < 5; bit++)
       if (m.irq_status_unsure_until[bit] >= m.cycle) ok_bits |= 1u << bit;
