@@ -89,6 +89,9 @@ module hlsc_recovery_proof
   assign fence.sb_written        = sb_written;
   assign fence.evt_hold          = evt_hold;
   assign fence.evt_seq           = evt_seq;
+  assign fence.evt_last          = 1'b0;
+  assign fence.pace_en           = 1'b0;
+  assign fence.pace_seq          = '0;
   assign shadow.data             = '0;
   assign shadow.next_seq         = shadow_next_seq;
   assign shadow.last_seq         = shadow_last_seq;

@@ -486,6 +486,29 @@ module hlsc_irq_sync
     end
   end
 
+  // PACE LIMIT
+  hlsc_lead_pace u_pace (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lockstep     (lockstep),
+      .lockstep_next(lockstep_next),
+      .halting      (halting),
+      .replay       (rcv.replay),
+      .replay_next  ((rcv.replay && !rcv.replay_end) || (rcv.busy && rcv.discard)),
+      .latency      (cfg.cfg.latency),
+      .rec_valid    (lead_rec.peek_valid),
+      .rec_kind     ({lead_rec.peek_rec[1].kind, lead_rec.peek_rec[0].kind}),
+      .rec_laf      ({lead_rec.peek_rec[1].laf, lead_rec.peek_rec[0].laf}),
+      .rec_evt      ({port_evt[1], port_evt[0] || lead_advance}),
+      .last_seq     (lead_rec.peek_last_seq),
+      .youngest_wfi (youngest_wfi),
+      .lines_seen   (live_lines != '0 || nmi_count_q != '0 || nmi_edge),
+      .pace_en      (fence.pace_en),
+      .pace_seq     (fence.pace_seq)
+  );
+
+  assign fence.evt_last = full_hold || event_hold;
+
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -60,6 +60,7 @@ module hlsc_recovery
   logic   [     SEQ_W-1:0] far_seq_q;  // E + REPLAY_BOUND
   logic   [HELD_CNT_W-1:0] held_cnt_q;  // replay cycles held at an event without progress
   logic                    evt_fence_q;  // the lead fence comes from a logged event alone
+  logic                    evt_last_q;  // that fence stands at lead_last
   logic   [  RB_CNT_W-1:0] rb_count_q;
 
   logic                    both_halted;
@@ -244,6 +245,19 @@ module hlsc_recovery
   // output and the hold ignored, so the fence opens in the cycle after the read.
   assign miss_open = state_q == ST_REPLAY && rcv.rp_miss_read;
 
+  // MERGE WITH THE PACE LIMIT
+  // Both sides are registered, so the earlier number is picked without a compare. The pace
+  // limit stands at lead_last or lead_last + 1. A halt, a drain or a full shim or store
+  // buffer closes at lead_last, and so do the event holds that evt_last flags. A replay
+  // hold stands at lead_last + 1 or later outside a halt.
+  logic own_fence_en;
+  logic own_closing;
+  logic pace_first;
+
+  assign own_fence_en = fence_en_q && !(evt_fence_q && miss_open);
+  assign own_closing  = fence_en_q && !evt_fence_q;
+  assign pace_first   = fence.pace_en && !own_closing && !(own_fence_en && evt_last_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= ST_IDLE;
@@ -257,6 +271,7 @@ module hlsc_recovery
       far_seq_q      <= '0;
       held_cnt_q     <= '0;
       evt_fence_q    <= 1'b0;
+      evt_last_q     <= 1'b0;
       rb_count_q     <= '0;
       loads_q        <= '0;
       halt_req_q     <= 1'b0;
@@ -322,6 +337,7 @@ module hlsc_recovery
       halt_req_q  <= halting_next;
       fence_en_q  <= closing_next || (fence.evt_hold && !miss_open);
       evt_fence_q <= fence.evt_hold && !closing_next && !miss_open;
+      evt_last_q  <= fence.evt_last;
       // The fence keeps the number it closed at for the whole halt, because the trace
       // counters are reloaded before the cores resume
       if (closing_next && !(halting_next && halt_req_q)) fence_seq_q <= lead_rec.peek_last_seq;
@@ -367,8 +383,8 @@ module hlsc_recovery
   assign lead_halt_req   = halt_req_q;
   assign trail_halt_req  = halt_req_q;
   // Closed in reset and open in the first cycle after it
-  assign lead_fence_en   = (fence_en_q && !(evt_fence_q && miss_open)) || !rst_n;
-  assign lead_fence_seq  = fence_seq_q;
+  assign lead_fence_en   = own_fence_en || fence.pace_en || !rst_n;
+  assign lead_fence_seq  = pace_first ? fence.pace_seq : fence_seq_q;
   assign lead_sl_valid   = sl_valid_q;
   assign lead_sl_idx     = sl_idx_q;
   assign lead_sl_data    = sl_data_q;
@@ -393,7 +409,9 @@ module hlsc_recovery
   assign ctl.rs_active   = rs_active_q && !rs_take;
   assign ctl.rb_done     = rb_done_q;
   assign ctl.rb_cycles   = rb_cycles_q;
-  assign ctl.fence_stall = lead_fence_en && !halt_req_q && fence_seq_q == lead_rec.last_seq;
+  // The pace limit stands at lead_last or lead_last + 1, and both count as a stall
+  assign ctl.fence_stall = lead_fence_en && !halt_req_q &&
+                           (fence.pace_en || fence_seq_q == lead_rec.last_seq);
   assign ctl.replay      = replay_q;
 
   // Replay and halt-timeout faults carry no record, the fault table gives zero fields

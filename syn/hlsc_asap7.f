@@ -43,6 +43,7 @@ rtl/hlsc_load_repl_log.sv
 rtl/hlsc_load_repl_wr.sv
 rtl/hlsc_load_repl.sv
 rtl/hlsc_irq_log.sv
+rtl/hlsc_lead_pace.sv
 rtl/hlsc_irq_sync.sv
 rtl/hlsc_recovery.sv
 rtl/hlsc_fault_mgr.sv

@@ -41,6 +41,9 @@ module hlsc_recovery_chk
     input logic        [     15:0]               rb_cycles,
     input logic                                  fault_valid,
     input hlsc_fault_t                           fault_info,
+    input logic                                  evt_last,
+    input logic                                  pace_en,
+    input logic        [SEQ_W-1:0]               pace_seq,
     input logic                                  lead_fence_en,
     input logic        [SEQ_W-1:0]               lead_fence_seq,
     input logic                                  lead_halt_req,
@@ -73,6 +76,11 @@ module hlsc_recovery_chk
   // The lead fence comes from a logged event, the lead retires nothing and has no read open
   assign held = replay && !replay_end && lead_fence_en && !lead_halt_req && evt_fence &&
       lead_peek_valid == '0 && port_reads == loads_q;
+
+  // A fence that nothing else closes is the pace limit's
+  logic pace_only;
+
+  assign pace_only = lead_fence_en == pace_en && (!pace_en || lead_fence_seq == pace_seq);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !lead_halt_req) halt_age <= '0;
@@ -197,26 +205,33 @@ module hlsc_recovery_chk
       drain
   ) && !miss_open && !$past(
       miss_open
-  ) |-> lead_fence_en && lead_fence_seq == $past(
+  ) |-> lead_fence_en && lead_fence_seq == ((pace_en && !$past(
+      evt_last
+  )) ? pace_seq : $past(
       evt_seq
-  ));
+  )));
 
   // A read miss in the replay opens a fence that an event alone closed in the next cycle
   a_fence_open_at_miss :
   assert property (@(posedge clk) disable iff (!rst_n)
       miss_open && !lead_halt_req && $past(
       !shim_full && !sb_full && !drain
-  ) |-> !lead_fence_en);
+  ) |-> pace_only);
 
   a_fence_open_after_miss :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       miss_open && !shim_full && !sb_full && !drain
-  ) && !lead_halt_req |-> !lead_fence_en);
+  ) && !lead_halt_req |-> pace_only);
 
   a_fence_open :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       !evt_hold && !shim_full && !sb_full && !drain && !lead_halt_req
-  ) && !lead_halt_req |-> !lead_fence_en);
+  ) && !lead_halt_req |-> pace_only);
+
+  a_fence_pace :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pace_en && !lead_halt_req |-> lead_fence_en &&
+      (lead_fence_seq == lead_last || lead_fence_seq == lead_last + 1'b1));
 
   // REPLAY
   a_replay_after_halt :

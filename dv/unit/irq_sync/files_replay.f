@@ -15,13 +15,16 @@ rtl/hlsc_time_if.sv
 rtl/hlsc_sync.sv
 rtl/hlsc_trace_in.sv
 rtl/hlsc_irq_log.sv
+rtl/hlsc_lead_pace.sv
 rtl/hlsc_irq_sync.sv
 rtl/hlsc_recovery.sv
 rtl/chk/hlsc_trace_in_chk.sv
 rtl/chk/hlsc_trace_in_bind.sv
 rtl/chk/hlsc_irq_log_chk.sv
+rtl/chk/hlsc_lead_pace_chk.sv
 rtl/chk/hlsc_irq_sync_chk.sv
 rtl/chk/hlsc_irq_log_bind.sv
+rtl/chk/hlsc_lead_pace_bind.sv
 rtl/chk/hlsc_irq_sync_bind.sv
 rtl/chk/hlsc_irq_sync_proof_chk.sv
 rtl/chk/hlsc_irq_sync_proof_bind.sv
