@@ -53,8 +53,8 @@ Block overview
      - 1, lead R 0
    * - ``hlsc_irq_sync``
      - Synchronizers, lead presentation, delivery, trailing fence. Holds the event log
-       (``hlsc_irq_log``).
-     - Eight 23-bit events, pointers, latches.
+       (``hlsc_irq_log``) and the pace limit of the lead fence (``hlsc_lead_pace``).
+     - Eight 23-bit events, pointers, latches, five schedule counters.
      - sync 2, output 1
    * - ``hlsc_recovery``
      - Rollback, resync and safe-state sequencer, lead fence, state load.
@@ -536,6 +536,65 @@ outcomes of the lead port in a cycle are prepared and the event-number compare o
 one, which keeps the fence path short. At the end of the replay the rest of the log is dropped, and an NMI among the dropped
 events raises the pending count again.
 
+Pace limit
+~~~~~~~~~~
+
+``hlsc_lead_pace`` sits inside the synchronizer and is laid out with it. It keeps the
+schedule of the fastest trailing core as saturating counters relative to the next cycle, so
+no cycle number is stored:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - register
+     - content
+   * - ``sched_q.trail``, ``sched_q.pair``
+     - T of the youngest lead record, and whether two records have it (for N)
+   * - ``sched_q.read``
+     - R of the youngest load-class record
+   * - ``sched_q.write``
+     - W of the youngest store
+   * - ``sched_q.floor``
+     - F of the youngest event record
+   * - ``fresh_q``
+     - no lead record since the last halt
+   * - ``replay_q``
+     - STATUS.REPLAY for the records of this cycle
+   * - ``pace_en_q``, ``pace_one_q``, ``pace_last_q``
+     - decision in force: limit on, one more record allowed, ``lead_last``
+
+Each cycle the unit places the records of the lead commit port at relative cycle 0 in slot
+order and then shifts every counter down by one, with a floor of 0. A counter at 0 stands
+for any cycle up to the next one. The schedule cannot tell these apart, because every later
+admission is at least one cycle ahead. The counters are 9 bits wide. A record that the limit
+lets through has T at most L - 1 cycles ahead, so a legal lead never saturates them, and the
+checker asserts it.
+
+Event records are the IRQ and NMI trap records and the records after a WFI, as the
+synchronizer marks them for the trailing fence (``port_evt``), and the replaying lead's
+record in step 2 (``lead_advance``). b and g are 3 while STATUS.REPLAY is high. The records of
+a cycle take that flag from ``replay_q``, which is registered from the replay of the next
+cycle as the recovery sequencer's own registers predict it (high in REPLAY and END, and after
+RESUME of a rollback). This keeps the late replay input off the schedule, and the checker
+asserts that the flag is exact outside a halt. The schedule starts afresh in every cycle of a
+halt and in split mode, and the limit is open in split mode.
+
+The decision for cycle c + 1 is made from the schedule after cycle c and registered, so the
+recovery sequencer merges it from registers only. We do not evaluate the choices of the
+table one by one. Each reduces to bounds on the counters, with the shift folded in. For
+example, a single load-class record that is not an event is on time exactly when, counted
+from cycle c, F ≤ L - 4, R ≤ L - 5, W ≤ L - 5 and T ≤ L (L - 1 when two records have T). A
+second load behind it needs one cycle more on each. The bounds L - k come from the latency
+alone, so only compares and gates follow the schedule. A WFI or any other record first gives
+no later cycles than a load-class record and needs no bound of its own. In a halt the
+decision comes from a fresh schedule, which allows one record always and two unless L = 8
+and the gaps are 3. The checker computes the same decision from the table directly and
+compares it with the registers.
+
+The record kinds arrive with the commit port at 30% of the period. Slot 1 is therefore placed
+behind each of the six kinds of slot 0 at once, and the kind of slot 0 picks one late.
+
 Recovery
 --------
 
@@ -584,6 +643,16 @@ synchronizer a cycle later still. In the cycle of that report the sequencer ther
 a fence that the event alone closed behind its register and ignores the event hold, so the
 fence is open in the cycle after the read. This puts one gate after the fence register. It is registered once, so a fence computed from the commit port of cycle c
 binds the lead in c + 1. It is closed in reset and open from the first cycle after it.
+
+The pace limit comes registered from the synchronizer (``pace_en``, ``pace_seq``), with
+``evt_last``, which marks an event hold at ``lead_last`` (the nearly-full hold and the
+five-cycle hold). The output takes the pace limit's number unless the sequencer's own fence
+is closing (halt, drain, ``shim_full`` or ``sb_full``) or an event hold at ``lead_last``
+applies, because those stand at ``lead_last`` themselves. A replay hold at S or S + 1 is never
+before ``lead_last`` + 1 outside a halt, since the lead stops at S until step 2 opens, so the
+earlier number is found without a compare. A read miss that opens an event fence leaves the
+pace limit in force. STAT_STALL counts every cycle in which the pace limit is on, because the
+fence then stands at ``lead_last`` or at the pace limit's ``lead_last`` + 1.
 
 A resync passes through QUIET and DRAIN. QUIET waits until the count of accepted lead reads
 equals the count of lead load-class records seen since the last flush. DRAIN closes the lead
