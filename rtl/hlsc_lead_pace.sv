@@ -124,8 +124,8 @@ module hlsc_lead_pace
   // apart below for the same reason.
   assign gap = replay_q ? val_t'(3) : val_t'(1);
   assign evt_gap = replay_q ? val_t'(3) : val_t'(2);
-  assign next_gap = replay ? val_t'(3) : val_t'(1);
-  assign next_evt_gap = replay ? val_t'(3) : val_t'(2);
+  assign next_gap = replay_next ? val_t'(3) : val_t'(1);
+  assign next_evt_gap = replay_next ? val_t'(3) : val_t'(2);
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -243,11 +243,11 @@ module hlsc_lead_pace
                    (taken.floor <= bound[1]);
 
   // From a fresh schedule every single record is on time at L = 8, and so is every pair
-  // unless a halt or a replay delays the next records by 3
+  // unless a replay delays the next records by 3
   assign single_ok = restart ||
                      ((wfi_next || load_one) && (!(wfi_next || (fresh_q && !rec_valid[0])) || levt_one) &&
                       (!trap_next || evt_one));
-  assign pair_ok = restart ? (latency > LAT_W'(8) || !(replay || halting)) :
+  assign pair_ok = restart ? (latency > LAT_W'(8) || !replay_next) :
                    ((wfi_next || load_two) && (!(wfi_next || (fresh_q && !rec_valid[0])) || levt_two) &&
                     (!trap_next || evt_two));
 

@@ -9,6 +9,7 @@ bind hlsc_lead_pace hlsc_lead_pace_chk #(
     .halting      (halting),
     .replay       (replay),
     .replay_q     (replay_q),
+    .replay_next  (replay_next),
     .latency      (latency),
     .rec_valid    (rec_valid),
     .last_seq     (last_seq),

@@ -11,6 +11,7 @@ module hlsc_lead_pace_chk
     input logic                  halting,
     input logic                  replay,
     input logic                  replay_q,
+    input logic                  replay_next,
     input logic      [LAT_W-1:0] latency,
     input logic      [      1:0] rec_valid,
     input logic      [SEQ_W-1:0] last_seq,
@@ -109,8 +110,8 @@ module hlsc_lead_pace_chk
   logic        single_ok;
   logic        pair_ok;
 
-  assign gap = (replay || halting) ? val_t'(3) : val_t'(1);
-  assign evt_gap = (replay || halting) ? val_t'(3) : val_t'(2);
+  assign gap = replay_next ? val_t'(3) : val_t'(1);
+  assign evt_gap = replay_next ? val_t'(3) : val_t'(2);
   assign limit = val_t'(latency) - 1'b1;
   assign trap_any = trap_next || halting;
 

@@ -183,6 +183,9 @@ module tb_lead_pace;
   bit fresh;  // no record since the last halt
   bit trap_prev;  // a line or the NMI can reach the lead in this cycle
   int halt_left;
+  bit next_halting;
+  bit next_replay;
+  int next_lat;
   int replay_left;
   int split_left;
   int expect_fence;
@@ -323,16 +326,13 @@ module tb_lead_pace;
     lines_seen = chance(line_pct);
     trap_now = lines_seen || replay || halting || (lockstep && last_wfi);
     expect_fence = lockstep_next ? fence_rule(sched, p + 1, lat, lockstep && last_wfi, fresh,
-                                              trap_now, slow) : 2;
+                                              trap_now, next_replay) : 2;
     expect_last = lead_last;
     expect_valid = 1;
     trap_prev = trap_now;
   endtask
 
   // Halts, replays and split runs of the next cycle
-  bit next_halting;
-  bit next_replay;
-
   task automatic advance_modes();
     int load_rates[4] = '{0, 20, 60, 95};
     int line_rates[4] = '{0, 5, 40, 100};
@@ -353,7 +353,7 @@ module tb_lead_pace;
     if (halting && !next_halting) replay_left = chance(60) ? urange(5, 200) : 0;
     if (next_halting && !halting) begin
       replay_left = 0;
-      if (lat_fixed == 0) lat = urange(8, 20);
+      if (lat_fixed == 0) next_lat = urange(8, 20);
     end
     next_replay = replay_left > 0 && !next_halting;
     replay_next = next_replay;
@@ -371,6 +371,9 @@ module tb_lead_pace;
     split_runs = $test$plusargs("split");
 
     lat = (lat_fixed != 0) ? lat_fixed : urange(8, 20);
+    next_lat = lat;
+    next_halting = 0;
+    next_replay = 0;
     rst_n = 1'b0;
     lockstep = 1'b1;
     lockstep_next = 1'b1;
@@ -402,12 +405,13 @@ module tb_lead_pace;
 
     for (cycle = 0; cycle < cycles; cycle++) begin
       latency = LAT_W'(lat);
-      step();
       advance_modes();
+      step();
       @(posedge clk);
       #1;
       halting = next_halting;
       replay = next_replay;
+      lat = next_lat;
       // Split runs change mode inside a halt, as a resync does
       lockstep = lockstep_next;
       if (split_runs && halting && chance(10)) lockstep_next = !lockstep_next;
