@@ -1766,6 +1766,8 @@ static void lq_fill(int64_t q, uint64_t data, int resp) {
 }
 
 static void replay_end(int early, const char *why);
+static int replay_pending_retained(void);
+static event_t *lead_replay_event(void);
 
 static void lead_read_accept(int id, uint32_t addr, int len, int size) {
   lread_t *r;
@@ -1846,6 +1848,9 @@ static void lead_read_accept(int id, uint32_t addr, int len, int size) {
         r->retained_resp = k->resp;
         lq_fill(r->lq_no, r->data, r->resp);
       }
+      /* A read that takes the last retained entry after record E ends the replay */
+      if (m.replay_e_retired && !replay_pending_retained() && lead_replay_event() == NULL)
+        replay_end(0, "");
       return;
     }
     replay_end(1, "side-effecting read does not match its retained entry");

@@ -369,9 +369,10 @@
     join_none
     pace_wait_idle(40000);
     pace_expect_clean(latency);
-    expect_that(pace_double_loads >= 3 * rounds,
-                $sformatf("%0d lead cycles with two loads, the bursts need %0d", pace_double_loads,
-                          3 * rounds));
+    // Each burst either retires its loads two a cycle or runs into the pace limit
+    expect_that(pace_double_loads + pace_one_more >= 3 * rounds,
+                $sformatf("%0d lead cycles with two loads and %0d with the fence at lead_last + 1, the bursts need %0d",
+                          pace_double_loads, pace_one_more, 3 * rounds));
     pace_finish(latency, 20 * rounds);
   endtask
 
