@@ -2846,8 +2846,9 @@ static int64_t pace_record(const rec_t *r, int step2) {
     pace_t *s = &m.pace[k];
     int event = trap || step2 || s->after_wfi;
     if (k == 0 && !pace_covered(r, event, load_class(r))) m.pace_outside = 1;
+    /* STATUS.REPLAY is high from the resume, so a record of that cycle takes the replay gaps */
     certain = pace_add(s, m.cycle, event, load_class(r), r->kind == KIND_STORE,
-                       m.pace_replay[k]);
+                       m.pace_replay[k] || m.replay);
     s->after_wfi = r->kind == KIND_WFI;
     s->fresh = 0;
   }
@@ -2890,7 +2891,8 @@ static void pace_cycle_end(void) {
   replay[0] = m.pace_replay[0];
   replay[1] = m.pace_replay[1];
   next_replay[0] = m.replay || c + 1 <= m.replay_end_at + 1;
-  next_replay[1] = m.replay || c + 1 <= m.replay_end_at + 3;
+  next_replay[1] = m.replay || c + 1 <= m.replay_end_at + 3 ||
+                   (m.halt_req[0] && m.halt.kind == HALT_ROLLBACK);
   halt = m.expect_halt.active || m.expect_safe.active || m.rollback_rising || m.resync_req ||
          c <= m.halt_fall_at + 1;
 
