@@ -203,7 +203,8 @@
     start_cycle = wake_read_cycle;
     do begin
       reg_read(REG_STATUS, value);
-      wake_read_polls.push_back(wake_read_cycle);
+      // The read returns at the edge after its access phase, whose value it carries
+      wake_read_polls.push_back(wake_read_cycle - 1);
       wake_read_poll_values.push_back(value[5]);
     end while (value[5] && wake_read_cycle < start_cycle + limit);
   endtask
