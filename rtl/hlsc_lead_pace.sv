@@ -155,8 +155,9 @@ module hlsc_lead_pace
 
   localparam int unsigned CLASSES = 6;
 
-  sched_t first_of [CLASSES];
-  sched_t second_of[CLASSES];
+  // Padded to a power of two, the spare entries repeat CLASS_OTHER
+  sched_t first_of [8];
+  sched_t second_of[8];
   class_e first_class;
 
   always_comb begin
@@ -165,6 +166,10 @@ module hlsc_lead_pace
                           class_e'(k) inside {CLASS_LOAD, CLASS_EVT_LOAD},
                           class_e'(k) inside {CLASS_STORE, CLASS_EVT_STORE}, gap, evt_gap);
       second_of[k] = place(first_of[k], rec_evt[1], is_load[1], is_store[1], gap, evt_gap);
+    end
+    for (int k = CLASSES; k < 8; k++) begin
+      first_of[k]  = first_of[CLASS_OTHER];
+      second_of[k] = second_of[CLASS_OTHER];
     end
   end
 
@@ -198,11 +203,13 @@ module hlsc_lead_pace
   logic wfi_next;
   logic fresh_next;
   logic trap_next;
+  logic levt_next;
 
   assign wfi_next = rec_valid[1] ? rec_kind[1] == KIND_WFI :
                     rec_valid[0] ? rec_kind[0] == KIND_WFI : youngest_wfi;
   assign fresh_next = halting || (fresh_q && !rec_valid[0]);
   assign trap_next = lines_seen || replay || wfi_next;
+  assign levt_next = wfi_next || (fresh_q && !rec_valid[0]);
 
   // Every choice reduces to bounds on the schedule after this cycle, with the shift to the
   // next cycle folded into the bounds. They are sorted by the next first record: load-class
@@ -244,20 +251,18 @@ module hlsc_lead_pace
 
   // From a fresh schedule every single record is on time at L = 8, and so is every pair
   // unless a replay delays the next records by 3
-  assign single_ok = restart ||
-                     ((wfi_next || load_one) && (!(wfi_next || (fresh_q && !rec_valid[0])) || levt_one) &&
-                      (!trap_next || evt_one));
+  assign single_ok = restart || ((wfi_next || load_one) && (!levt_next || levt_one) &&
+                                 (!trap_next || evt_one));
   assign pair_ok = restart ? (latency > LAT_W'(8) || !replay_next) :
-                   ((wfi_next || load_two) && (!(wfi_next || (fresh_q && !rec_valid[0])) || levt_two) &&
-                    (!trap_next || evt_two));
+                   ((wfi_next || load_two) && (!levt_next || levt_two) && (!trap_next || evt_two));
 
   // REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sched_q    <= '0;
-      fresh_q    <= 1'b1;
-      replay_q   <= 1'b0;
-      pace_en_q  <= 1'b0;
+      sched_q     <= '0;
+      fresh_q     <= 1'b1;
+      replay_q    <= 1'b0;
+      pace_en_q   <= 1'b0;
       pace_one_q  <= 1'b0;
       pace_last_q <= '0;
     end else begin
@@ -270,9 +275,9 @@ module hlsc_lead_pace
             write: clip(ahead.write),
             floor: clip(ahead.floor)
         };
-      fresh_q    <= fresh_next;
-      replay_q   <= replay_next;
-      pace_en_q  <= lockstep_next && !(single_ok && pair_ok);
+      fresh_q     <= fresh_next;
+      replay_q    <= replay_next;
+      pace_en_q   <= lockstep_next && !(single_ok && pair_ok);
       pace_one_q  <= single_ok;
       pace_last_q <= last_seq;
     end
