@@ -45,6 +45,9 @@ file lists, specification and tests, and it can be used without the subsystem.
   rollback.
 - Interrupt synchronizer with an 8-entry event log, a registered trailing fence and
   three-step delivery, NMI latches, and replay of logged events to the lead.
+- A pace limit in the lead fence that keeps a schedule of the fastest trailing core and
+  holds the lead, or lets one record through, where its next records could miss a cut-off,
+  so loads retired two a cycle never cause a timing fault at small latencies.
 - Checkpoint of x1 to x31, seven key CSRs, the resume PC, the next sequence number and the
   NMI-in-service bit, loaded into both cores two registers a cycle.
 - Fault manager with per-source leaky buckets, split, detect-only and rollback modes, and
@@ -140,6 +143,7 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Lead stall, same load, random store placement | none | 0.000% | `make test` (`test_throughput_l256_random`) |
 | Lead stall, same load, bursty store placement | none | 0.000% | `make test` (`test_throughput_l256_bursty`) |
 | Lead stall, same load, 48-cycle write round trip | 1% | 0.000% | `make test` (`test_write_roundtrip_48`) |
+| Lead stall from the pace limit, load-heavy program (bursts of up to 8 loads retired two a cycle) | none | 22.7% at L = 8, 0.000% at L = 12 | `make test` (`test_pace_cost_l8`, `test_pace_cost_l12`) |
 | Detection, cycles after the compare deadline | 8 | 1 with no hold; 6 in detect-only and 7 in rollback mode behind a held lead store at WR_TIMEOUT = 6, the largest accepted value | `make test` (`test_detect_latency`, `test_order_hold_detect_detect`, `test_order_hold_detect_rollback`) |
 | Rollback, mismatch to both cores running | 150 | 42 at worst with cores that halt in 15 cycles (L = 256, 159 to 161 of 176 store entries, an event pending); 65 in a test whose cores refuse 32 read beats each in the halt, the core contract's bound; 75 by the specification's rollback table at that bound | `make test` (`test_rollback_worst`, `test_rollback_rready_bound`), `make rollbacks` |
 | Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +12.1 ps with ideal wires, +9 ps by synthesis's estimate of layout; the worst path runs from `s_lead_araddr` into the retained-read log of the load replicator | `make synth` |
@@ -150,7 +154,7 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
 | Line and branch coverage of the RTL | 90% | 99.7% lines, 98.4% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
-| Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow and at most 3 entries to 24 cycles (22 across one rollback), trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
+| Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
 | Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The 53 top-level tests added since ran at seeds 1 and 2 on the current RTL (106 runs): 104 passed, and `test_reset_edge_cores_split` failed twice on the testbench's device-FIFO scoreboard and the model in split mode, which were mended, after which it passed at seeds 1 to 5 | `make sweep` |
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
@@ -167,7 +171,7 @@ tree and pass with the state counts above.
 | Pattern period | N x D + 2 x S + C + 2 cycles at most | N x D + 2 x S + C to the cycle in every profile test, 262 cycles at the default profile | `make test` (`test_profile_div*`, `test_settle_*`, `test_capture_*`, `test_patterns_*`, `test_short_run`) |
 | Result latency, last unload edge to `lbist_done` | (compactor drain + 2) + S + 16 + 2 cycles at most | S + 18 cycles to the cycle in every profile test, 20 at the default profile | `make test` (same tests) |
 | ATE load window | MASK_CYCLES + FILL_CYCLES + N cycles | 152 cycles (16 + 8 + 128), every unload on `ate_so` at its cycle | `make test` (`test_ate_compressed`) |
-| Tests | none | 51 top-level tests, 44 at the default parameters and 7 at chains of 3 cells (4 chains, 2 channels, 8-bit PRPG and MISR), 50 of them under both the simulator and Verilator, all passing | `make test` |
+| Tests | none | 53 top-level tests, 45 at the default parameters and 8 at chains of 3 cells (4 chains, 2 channels, 8-bit PRPG and MISR), 52 of them under both the simulator and Verilator, all passing, among them a software run of 65,535 patterns in each configuration | `make test` |
 | Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +93.4 ps, 3,578 cells, 480 um2 (`CHAINS` = 1,024: +79.2 ps, 18,879 cells) | `make synth-lbist` |
 | Layout of the whole block at 3.0 ns, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | met: 3,923 nets routed, no violation, setup +543.1 ps (WC) and +850.0 ps (BC), hold +35.0 ps (WC) and +10.3 ps (BC), 3,799 cells, 507.8 um2 | `make pnr-lbist` |
 | Routed netlist equal to the RTL | pass | proved, clock-gate cell compared at its pins | `make equiv-lbist` |
@@ -215,7 +219,8 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   formal proofs row). Delivery to a replaying lead is checked only to 16 cycles, below the
   depth of a double pointer wrap before a rollback, and that check takes the unit's own
   replay walk as its scope. The shipped log reaches 7 of its 8 entries (two events logged in
-  one lead cycle just below the mask), which the simulation twin checks in every cycle.
+  one lead cycle just below the mask), and 8 with the wake event of a rollback flush, which
+  the simulation twin checks in every cycle.
 - Layout is unit by unit, so paths between units are timed only against the port budgets of
   the constraints, and the store buffer is laid out at 80 of its 176 entries. No
   combinational port-to-port path crosses units except those from `rst_n`, which keep every
@@ -228,24 +233,30 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   the load. `test_rollback_reads_full_buffer` holds 8 lead reads open at each fault with 163
   to 166 of 176 entries in use, at the fence's limit.
 - A core model that reads ahead must not pass a load that can fault, so the tests that read
-  ahead leave out the error window. The trailing read of a load-class record has L - 6
-  cycles of slack, 2 at L = 8, because the answer comes in the third cycle after the AR
-  handshake, and at an event the slack at S depends on the records of the lead cycle of
-  S + 1, down to L - 7. A trailing core that sends one read a cycle therefore misses a
-  cut-off at L = 8 to 12 when the lead retires more than m + L - 6 load-class records in m
-  consecutive cycles, for example six in three cycles at L = 8. `test_open_reads_l8`, whose
-  trailing core also drops RREADY, has the lead retire one record a cycle. At L = 8 to 10 a
-  lead whose read after a WFI has an illegal form, and so is answered in the second cycle,
-  can log a wake event with a load-class next record too soon after an earlier load for any
-  trailing core. The lead is held for five cycles after every
-  record that logs an event, which a lead taking events back to back pays for.
+  ahead leave out the error window.
+- The pace limit keeps the fastest trailing core within every cut-off at a cost to the lead
+  at small latencies, 22.7% of the cycles at L = 8 for the load bursts of `test_pace_cost_l8`.
+  It assumes that a trap can come whenever a line or the NMI is high, even when the lead has
+  it disabled, and it follows each store's write, so a lead that loads right after a store
+  or with a line held high is paced more at L = 8 to 11. During a replay at L = 8 it lets the
+  lead retire one record a cycle. A read with ARLEN not 0, outside the core contract, delays
+  every later trailing answer by ARLEN cycles, which the limit does not follow. The lead is
+  also held for five cycles after every record that logs an event, which a lead taking events
+  back to back pays for.
+- A replay can still end by its idle count while the lead waits at ARREADY. After two
+  rollbacks with a device slower than 64 cycles the open reads and orphans reach 16, the
+  lead's next read is refused, and a legal lead gets a replay fault. No test reaches it.
 - No top-level test has a replayed device read that misses its retained entry while it
   waits on ARREADY with an event pending, because the lead must retire the read before it
   logs the event. The synchronizer's unit bench covers it.
 - A first access after reset in split mode cannot be tested, because reset returns the block
   to lockstep with rollback. The split-mode reset test makes its first access in that mode.
-- The reference model does not check the cycle in which STATUS.REPLAY falls (the table in
-  Replay), nor when a resync that waited for a replay holds the lead's reads. It lets any
+- The reference model accepts STATUS.REPLAY for up to four cycles after the end of a replay
+  instead of the cycle of the table in Replay (`test_wake_read_*` check the row of a wake
+  event logged at the flush to the cycle), and does not check when a resync that waited for
+  a replay holds the lead's reads. Its pace schedule is kept twice, with the inputs it
+  cannot place to the cycle (the cycle IRQ_STATUS.WERR is set, the fall of STATUS.REPLAY,
+  the cycles next to a halt) taken either way, and the lead fence must lie between the two. It lets any
   side-effecting answer still due excuse a held device read, not only the entry the read
   waits for. It knows the cycle in which hardware sets an IRQ_STATUS bit only within a
   window, so a clear written inside it may read either way, and the specification does not
@@ -258,10 +269,10 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   the replay for the six cycles before the replayed NMI trap. It was not analysed, and no
   test reaches that timing now.
 - The wake event that a rollback flush logs for a lead past its last WFI is reached at the
-  top level by `test_wake_review_r4` alone, at one seed. The flush that skips it because the
-  log already holds an event at that WFI, and such an event with its NMI bit, are covered
-  only by `unit_irq_replay_halt_wake` and the irq_replay proofs. No top-level test raises a
-  line between a woken lead's first read and its next record.
+  top level by `test_wake_review_r4` and the six `test_wake_read_*` tests, whose read comes
+  in the cycle of the WFI (NMI bit included). The flush that skips it because the log
+  already holds an event at that WFI is covered only by `unit_irq_replay_halt_wake` and the
+  irq_replay proofs.
 - The lead is held for five cycles after every record that logs an event. The event-log
   proofs build the synchronizer with a one-cycle hold, so the five-cycle hold is checked
   only in simulation. In `test_wfi_nmi_both_l8` the trailing core takes its NMI in the last
@@ -279,8 +290,13 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   with two further path changes in the compare and the mux showed -47.7 ps there, which were
   therefore not taken.
 - The tests added for the store order, the write time-out, NMI and wake delivery, the
-  cut-off after an event and resets of one edge were swept at seeds 1 and 2 only, and the
-  logic BIST tests at chains of three cells not at all.
+  cut-off after an event and resets of one edge were swept at seeds 1 and 2 only, those of
+  the pace limit and of a read in the WFI's own cycle at seeds 1 to 3, and the logic BIST
+  tests at chains of three cells not at all.
+- The pace limit's unit adds some 2,900 cells to the interrupt synchronizer, mostly to place
+  the second record behind every kind of the first at once. The recovery proof ties the
+  pace inputs to zero, so the merge into the lead fence is checked by the unit tests and the
+  checkers, not proved.
 - Mutant M08 is killed only by the lead-path unit testbench. In the whole design no record
   is verified in the cycle of a flush, so it is probably equivalent there.
 - The protocol models leave out timing and deadlines, NMIs, wake events, write errors,
