@@ -79,7 +79,11 @@ module hlsc_lead_pace
     next.trail = trail;
     next.pair  = trail == s.trail;
     if (load) next.read = evt ? read_evt : read;
-    if (store) next.write = max2(trail + 1'b1, s.write + 1'b1);
+    // A store is never load-class, so its write follows the other two rows of T, which keeps
+    // the read terms off this path
+    if (store) begin
+      next.write = max2((evt ? wake : max2(admit, after)) + 1'b1, s.write + 1'b1);
+    end
     if (evt) next.floor = load ? read_evt + 1'b1 : wake + 1'b1;
     return next;
   endfunction
