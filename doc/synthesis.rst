@@ -51,17 +51,17 @@ Synthesis does not time hold.
    * - Figure
      - Value
    * - Cells (registers)
-     - 159,726 (28,435)
+     - 162,710 (28,493)
    * - Area, cells and macros
-     - 31,963 um2
+     - 32,291 um2
    * - Register-file macros
      - 36
    * - Worst negative slack
-     - 0 ps (worst slack +12.1 ps)
+     - -242.1 ps
    * - Total negative slack
-     - 0 ps
+     - -1,230.7 ps
    * - Failing endpoints
-     - none
+     - 16, all in the pace limit of the interrupt synchronizer
 
 Each record FIFO holds its two banks in 16 macros (two rows of 128 words by four columns of
 64 bits per bank), and the load queue holds its 256 entries in four (two rows by two
@@ -81,88 +81,88 @@ pins. Paths that start in another unit are counted where they end.
      - Worst slack (ps)
      - Worst path
    * - ``u_trace_lead``
-     - 2,118
-     - 285.7
+     - 2,136
+     - 289.4
      - 0
-     - 909.0
+     - 837.7
      - ``lead_cmt_valid`` to ``next_seq_q``
    * - ``u_trace_trail``
-     - 2,107
-     - 285.0
+     - 2,120
+     - 287.1
      - 0
-     - 978.8
-     - ``trail_cmt_valid`` to ``next_seq_q``
+     - 986.2
+     - ``trail_cmt_insn`` to ``rec_q``
    * - ``u_fifo_lead``
-     - 11,579
-     - 6,165.5
+     - 11,575
+     - 6,162.8
      - 16
-     - 358.3
-     - lead FIFO ``stage_count_q`` to ``stage_q``
+     - 352.3
+     - lead FIFO ``stage_count_q`` to ``count_q``
    * - ``u_fifo_trail``
-     - 11,487
-     - 6,155.2
+     - 11,547
+     - 6,156.7
      - 16
-     - 399.2
+     - 295.0
      - lead FIFO ``stage_count_q`` to ``count_q``
    * - ``u_compare``
-     - 3,042
-     - 417.4
+     - 2,911
+     - 412.0
      - 0
-     - 575.3
+     - 679.1
      - lead FIFO ``stage_count_q`` to ``fault_info_q``
    * - ``u_store_buf``
-     - 89,495
-     - 12,010.0
+     - 89,238
+     - 11,971.3
      - 0
-     - 142.6
+     - 75.5
      - lead FIFO ``stage_count_q`` through the compare to ``ver_q``
    * - ``u_lead_port``
-     - 7,937
-     - 1,091.1
+     - 7,956
+     - 1,095.2
      - 0
-     - 233.4
-     - ``lead_cmt_valid`` to the read slot's ``r_beats_q``
+     - 229.0
+     - ``s_lead_araddr`` to the read slot's ``slot_data``
    * - ``u_load_repl``
-     - 11,570
-     - 2,740.7
+     - 11,541
+     - 2,740.9
      - 4
-     - 12.1
-     - ``s_lead_araddr`` to the retained log's ``lq_idx_q``
+     - 118.2
+     - ``lead_cmt_valid`` to the trailing AR skid register
    * - ``u_axi_mux``
-     - 3,689
-     - 551.2
+     - 3,695
+     - 552.1
      - 0
-     - 355.9
+     - 140.0
      - ``lead_cmt_valid`` to the AR skid register
    * - ``u_irq_sync``
-     - 4,066
-     - 522.5
+     - 7,360
+     - 879.3
      - 0
-     - 65.5
-     - ``lead_cmt_insn`` to ``trail_fence_seq_q``
+     - -242.1
+     - the pace limit's ``sched_q`` to ``pace_en_q``
    * - ``u_checkpoint``
-     - 6,288
-     - 928.2
+     - 6,259
+     - 926.8
      - 0
-     - 1137.5
+     - 1258.7
      - ``mode_act_q`` of the registers to ``pc_q``
    * - ``u_recovery``
-     - 1,210
-     - 148.3
+     - 1,235
+     - 152.3
      - 0
-     - 49.0
-     - ``lead_cmt_insn`` through the interrupt synchronizer to ``fence_seq_q``
+     - 173.0
+     - ``lead_cmt_valid`` to ``fence_seq_q``
    * - ``u_fault_mgr``
-     - 1,887
-     - 217.7
+     - 1,850
+     - 216.9
      - 0
-     - 1026.4
-     - ``apb_paddr`` to ``ff_q``
+     - 1049.4
+     - a load-queue macro's row register to ``leak_count_q``
    * - ``u_regs``
-     - 3,247
-     - 444.6
+     - 3,273
+     - 447.1
      - 0
-     - 610.8
+     - 775.5
      - ``s_lead_araddr`` to ``stat_stall_q``
 
 Paths fixed
@@ -201,21 +201,37 @@ Paths fixed
 Paths that miss
 ---------------
 
-None. The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths
-from the replay match pointer through the log walk to the trailing outputs, and by 190.2 ps
-in another (see above). The log entries at the match pointer are prefetched into a
+The pace limit of the lead fence misses the clock by 242.1 ps in the whole design, on 16
+endpoints of its own registers. Every failing path starts at the schedule's registers,
+places the two records of the cycle behind each other (slot 1 behind each kind of slot 0
+at once) and ends on the next schedule or on the registered fence decision, which checks
+the next choices against L. Two builds were measured:
+
+- as first built, -270.7 ps on the write cycle of a store in slot 1, whose path ran
+  through the load-class rows of T.
+- with a store's write taken from the rows of T that a store can have, -242.1 ps on the
+  fence decision. This is the shipped RTL.
+
+The layout of the interrupt synchronizer as a unit is clean at both corners (see Layout),
+so the miss is one of synthesis with ideal wires before any repair. By synthesis's own
+estimate of the layout of the whole design, which counts that repair, the clock is met with
+40 ps to spare. The next
+step would place the second record and check the choices from terms of the registers
+alone, because the largest of a few values is at most a bound exactly when each value is.
+
+The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths from
+the replay match pointer through the log walk to the trailing outputs, and by 190.2 ps in
+another (see above). The log entries at the match pointer are prefetched into a
 three-entry window register, so the trailing side reads flops only.
 
-The closest path of the whole design now runs from ``s_lead_araddr`` through the lead port
-into the retained-read index registers of the load replicator's log, at 12.1 ps. The next
-units are the recovery sequencer at 49.0 ps, on the fence number from the lead trace through
-the interrupt synchronizer, and the interrupt synchronizer at 65.5 ps. Synthesis gives up
-time that a path does not need for area, so the slack of paths that are not the worst one
-moves between builds, by up to some 150 ps in units whose sources did not change.
+The closest path outside the pace limit runs from the lead FIFO through the compare into the
+store buffer's verify register, at 75.5 ps. Synthesis gives up time that a path does not
+need for area, so the slack of paths that are not the worst one moves between builds, by
+up to some 150 ps in units whose sources did not change.
 
 Synthesis also estimates the layout of the whole design (wires, clock tree and port
-buffers). By that estimate the design keeps 9 ps on the current RTL, on a path from the lead
-FIFO into the store buffer's ready count.
+buffers). By that estimate the design keeps 40 ps on the current RTL, on a path from the
+pace limit's schedule registers into its fence decision.
 
 Port-to-port paths
 ------------------
