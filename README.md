@@ -146,8 +146,8 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Lead stall from the pace limit, load-heavy program (bursts of up to 8 loads retired two a cycle) | none | 22.7% at L = 8, 0.000% at L = 12 | `make test` (`test_pace_cost_l8`, `test_pace_cost_l12`) |
 | Detection, cycles after the compare deadline | 8 | 1 with no hold; 6 in detect-only and 7 in rollback mode behind a held lead store at WR_TIMEOUT = 6, the largest accepted value | `make test` (`test_detect_latency`, `test_order_hold_detect_detect`, `test_order_hold_detect_rollback`) |
 | Rollback, mismatch to both cores running | 150 | 42 at worst with cores that halt in 15 cycles (L = 256, 159 to 161 of 176 store entries, an event pending); 65 in a test whose cores refuse 32 read beats each in the halt, the core contract's bound; 75 by the specification's rollback table at that bound | `make test` (`test_rollback_worst`, `test_rollback_rready_bound`), `make rollbacks` |
-| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +12.1 ps with ideal wires, +9 ps by synthesis's estimate of layout; the worst path runs from `s_lead_araddr` into the retained-read log of the load replicator | `make synth` |
-| Cells, area, register-file macros | none | 159,726, 31,963 um2, 36 | `make synth` |
+| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | missed: -242.1 ps with ideal wires on 16 endpoints, all in the pace limit's schedule (best of two builds, the other -270.7 ps); +40 ps by synthesis's estimate of layout; outside the pace limit the worst path keeps 75.5 ps | `make synth` |
+| Cells, area, register-file macros | none | 162,710, 32,291 um2, 36 | `make synth` |
 | Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met on the current RTL, no router violation; worst setup +109.3 ps (compare, slow corner), worst hold +5.9 ps (store buffer, fast corner) | `make pnr` |
 | Routed netlists equal to their RTL | every unit | 12 of 12 proved on the current RTL, register files compared at their pins | `make equiv` |
 | Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (637 s, 2.2 GB) | `make equiv-top` |
@@ -285,10 +285,13 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 - The core monitor numbers a read as if every record between the oldest unretired one and
   the read were a load. That is exact for the core models and is used only in messages and
   the fence check.
-- Synthesis of the whole design moves the slack of unchanged units by up to some 150 ps
-  between builds. The interrupt synchronizer keeps 65.5 ps in this build, and a trial build
-  with two further path changes in the compare and the mux showed -47.7 ps there, which were
-  therefore not taken.
+- Whole-design synthesis misses 3.0 ns by 242.1 ps with ideal wires, on 16 endpoints of the
+  pace limit's schedule in the interrupt synchronizer, after two builds (-270.7 ps as first
+  built, -242.1 ps with a store's write taken off the load-class rows). Every path places the
+  two records of a cycle one behind the other and then checks the next choices against L.
+  The unit's layout meets timing at both corners, and synthesis's own estimate of the
+  whole layout keeps 40 ps. `doc/synthesis.rst` names the next change. Synthesis also moves
+  the slack of unchanged units by up to some 150 ps between builds.
 - The tests added for the store order, the write time-out, NMI and wake delivery, the
   cut-off after an event and resets of one edge were swept at seeds 1 and 2 only, those of
   the pace limit and of a read in the WFI's own cycle at seeds 1 to 3, and the logic BIST
