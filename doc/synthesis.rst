@@ -343,7 +343,7 @@ The other outputs carry payload (read data, state-load index and data, IDs, addr
 lengths, responses, ``wlast`` and ``rlast``). Those with a reset value are checked against it
 in reset, and after reset they may be unknown.
 
-.. list-table:: Results of ``make gls`` on the netlist of 159,726 cells of the current RTL
+.. list-table:: Results of ``make gls`` on the netlist of 162,710 cells of the current RTL
    :header-rows: 1
 
    * - Run
@@ -444,11 +444,11 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 4
      - proved
    * - ``hlsc_irq_sync``
-     - 3,970
-     - 426, 426
-     - 72
+     - 6,905
+     - 483, 483
+     - 90
      - 0
-     - 7
+     - 3
      - proved
    * - ``hlsc_checkpoint``
      - 6,133
@@ -458,11 +458,11 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 6
      - proved
    * - ``hlsc_recovery``
-     - 1,130
-     - 226, 214
+     - 1,166
+     - 227, 215
      - 296
      - 0
-     - 3
+     - 1
      - proved
    * - ``hlsc_fault_mgr``
      - 1,869
@@ -487,24 +487,30 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - proved
 
 Times are wall-clock times on a shared machine, with two threads for each proof. The
-register counts differ where synthesis merged registers or found them constant. Every row
-comes from one ``make equiv-synth`` over all twelve units on the current RTL. The store
+register counts differ where synthesis merged registers or found them constant. The rows of
+the interrupt synchronizer and the recovery sequencer come from ``make
+equiv-synth-hlsc_irq_sync`` and ``make equiv-synth-hlsc_recovery`` on the current RTL, the
+others from one ``make equiv-synth`` over all twelve units on an earlier RTL whose other
+units are unchanged. The store
 buffer at its full size of 176 entries also proved in an earlier run, with ``make
 equiv-synth-hlsc_store_buf PNR_PARAMS_hlsc_store_buf=``, and was not proved again.
 
-``make equiv-top`` proved the whole netlist of ``make synth`` (159,726 cells) equal to the
-current RTL in 637 s and 2.2 GB, with 606 outputs, 28,553 and 28,435 registers, and 36
+``make equiv-top`` proved the whole netlist of ``make synth`` (162,710 cells) equal to the
+current RTL in 195 s and 1.9 GB, with 606 outputs, 28,611 and 28,493 registers, and 36
 macros (5,256 pins) compared.
 
 ``make equiv`` proved the routed netlists of all twelve units of the layout below equal to
-the current RTL, and ``syn/equiv_summary.sh`` reported 12 proved. Each proof took 3 to 33 s,
+their RTL, and ``syn/equiv_summary.sh`` reported 12 proved. The interrupt synchronizer and
+the recovery sequencer were laid out again on the current RTL and proved with ``make
+equiv-routed-hlsc_irq_sync`` and ``make equiv-routed-hlsc_recovery``, the other ten units
+are unchanged since their proof. Each proof took 3 to 33 s,
 the record FIFO with its 2,336 register-file pins and the load replicator with its 584
 compared at the pins.
 
 Layout
 ------
 
-The whole design has about 159,000 cells, more than one layout of the flow takes, so
+The whole design has about 163,000 cells, more than one layout of the flow takes, so
 ``make pnr`` lays it out unit by unit. Each of the twelve unit modules of the top is
 synthesized alone as the top, with the libraries and settings of ``make synth``, and its
 interfaces become flat ports, one vector for each modport member (``cfg.cfg``,
@@ -604,14 +610,14 @@ any miss, on a missing report and on a figure that it cannot read.
      - 5,591 (0)
      - 0
    * - ``hlsc_irq_sync``
-     - 3,970
-     - 4,458
-     - 549.9
-     - 133.5
-     - 22.6
-     - 643.6
-     - 10.2
-     - 4,711 (0)
+     - 6,905
+     - 7,491
+     - 873.4
+     - 109.3
+     - 46.4
+     - 642.6
+     - 10.4
+     - 7,747 (0)
      - 0
    * - ``hlsc_checkpoint``
      - 6,133
@@ -624,14 +630,14 @@ any miss, on a missing report and on a figure that it cannot read.
      - 8,634 (0)
      - 0
    * - ``hlsc_recovery``
-     - 1,130
-     - 1,623
-     - 180.4
-     - 276.0
-     - 20.0
-     - 721.3
-     - 16.4
-     - 1,824 (0)
+     - 1,166
+     - 1,759
+     - 188.2
+     - 305.5
+     - 24.4
+     - 737.8
+     - 15.8
+     - 1,978 (0)
      - 0
    * - ``hlsc_fault_mgr``
      - 1,869

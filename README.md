@@ -148,9 +148,9 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Rollback, mismatch to both cores running | 150 | 42 at worst with cores that halt in 15 cycles (L = 256, 159 to 161 of 176 store entries, an event pending); 65 in a test whose cores refuse 32 read beats each in the halt, the core contract's bound; 75 by the specification's rollback table at that bound | `make test` (`test_rollback_worst`, `test_rollback_rready_bound`), `make rollbacks` |
 | Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | missed: -242.1 ps with ideal wires on 16 endpoints, all in the pace limit's schedule (best of two builds, the other -270.7 ps); +40 ps by synthesis's estimate of layout; outside the pace limit the worst path keeps 75.5 ps | `make synth` |
 | Cells, area, register-file macros | none | 162,710, 32,291 um2, 36 | `make synth` |
-| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met on the current RTL, no router violation; worst setup +109.3 ps (compare, slow corner), worst hold +5.9 ps (store buffer, fast corner) | `make pnr` |
-| Routed netlists equal to their RTL | every unit | 12 of 12 proved on the current RTL, register files compared at their pins | `make equiv` |
-| Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (637 s, 2.2 GB) | `make equiv-top` |
+| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met on the current RTL (the interrupt synchronizer and the recovery sequencer laid out again on it, the other ten unchanged), no router violation; worst setup +109.3 ps (compare and interrupt synchronizer, slow corner), worst hold +5.9 ps (store buffer, fast corner) | `make pnr` |
+| Routed netlists equal to their RTL | every unit | 12 of 12 proved, the two units laid out again proved on the current RTL, register files compared at their pins | `make equiv` |
+| Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (195 s, 1.9 GB) | `make equiv-top` |
 | Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
 | Line and branch coverage of the RTL | 90% | 99.7% lines, 98.4% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
