@@ -237,9 +237,9 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 - The pace limit keeps the fastest trailing core within every cut-off at a cost to the lead
   at small latencies, 22.7% of the cycles at L = 8 for the load bursts of `test_pace_cost_l8`.
   It assumes that a trap can come whenever a line or the NMI is high, even when the lead has
-  it disabled, and it follows each store's write, so a lead that loads right after a store
-  or with a line held high is paced more at L = 8 to 11. During a replay at L = 8 it lets the
-  lead retire one record a cycle. A read with ARLEN not 0, outside the core contract, delays
+  it disabled, and that a load can follow a store once the store's write is due, so it can
+  hold a lead for a record that the lead could not yet retire. During a replay at L = 8 it
+  lets the lead retire one record a cycle. A read with ARLEN not 0, outside the core contract, delays
   every later trailing answer by ARLEN cycles, which the limit does not follow. The lead is
   also held for five cycles after every record that logs an event, which a lead taking events
   back to back pays for.
