@@ -806,6 +806,21 @@ module tb_irq_replay;
     end
   endtask
 
+  // A WFI some records ahead of the lead, followed by a side-effecting load that the device
+  // answers after the given latency
+  task automatic arm_wfi_load(input int unsigned ahead, input int latency,
+                              output logic [SEQ_W-1:0] base);
+    freeze = 1'b1;
+    base   = lead_last + SEQ_W'(ahead);
+    wfi_at = base;
+    is_load.delete(int'(base));
+    is_load[int'(base+1'b1)] = 1'b1;
+    read_latency[int'(base+1'b1)] = latency;
+    read_at      = base + 1'b1;
+    device_sends = 0;
+    read_kept    = 1'b0;
+  endtask
+
   // halt_wake: the lead sleeps at a WFI, line 0 rises and stays high, and the record after
   // the WFI is a side-effecting load. A rollback is started a swept number of cycles after
   // the line rises, so that the halt finds the lead asleep, woken with its read sent, or
@@ -822,15 +837,7 @@ module tb_irq_replay;
     longint           from;
     run(40);
     for (int offset = 0; offset <= 10; offset++) begin
-      freeze = 1'b1;
-      base   = lead_last + SEQ_W'(6);
-      wfi_at = base;
-      is_load.delete(int'(base));
-      is_load[int'(base+1'b1)] = 1'b1;
-      read_latency[int'(base+1'b1)] = 3;
-      read_at      = base + 1'b1;
-      device_sends = 0;
-      read_kept    = 1'b0;
+      arm_wfi_load(6, 3, base);
       guard        = 0;
       while (!(lead_last == base && lead.sleeping) && guard < 100) begin
         tick();
@@ -899,15 +906,7 @@ module tb_irq_replay;
     logic [SEQ_W-1:0] base;
     int               guard;
     run(40);
-    freeze = 1'b1;
-    base   = lead_last + SEQ_W'(8);
-    wfi_at = base;
-    is_load.delete(int'(base));
-    is_load[int'(base+1'b1)] = 1'b1;
-    read_latency[int'(base+1'b1)] = 30;
-    read_at          = base + 1'b1;
-    device_sends     = 0;
-    read_kept        = 1'b0;
+    arm_wfi_load(8, 30, base);
     read_cycle       = -1;
     lead.read_at_wfi = 1'b1;
     irq_in[0]        = 1'b1;
