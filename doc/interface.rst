@@ -1563,13 +1563,21 @@ The replay ends early, counting one replay fault, when:
   or NMI trap at S + 1 of a wake event.
 - The lead retires a WFI numbered n, with no event logged at n, and n is not E.
 - The lead retires record E + 64 while a retained entry or an event is left.
-- The lead retires nothing for 64 consecutive cycles in which a logged event alone sets
-  its fence, at S in step 1 or at S + 1 in step 2 (no halt or other limit), and in each of
-  which every read accepted from it since the last flush, up to the cycle before, belongs to
-  a load-class record that it retired two or more cycles before. A cycle counts whether or
-  not the pace limit also holds the lead. A stall that starts in the cycle after the lead
-  retires the loads of its last accepted reads counts from its second cycle. This ends, for example, a replay in
-  which the lead sleeps at a wake event whose lines its mie no longer enables.
+- The lead is held at an event for 64 consecutive counted cycles. A replay cycle counts
+  when the lead retires nothing in it, a logged event alone sets its fence, at S in step 1
+  or at S + 1 in step 2 (no halt or other limit), every read accepted from the lead since
+  the last flush, up to the cycle before, belongs to a load-class record that it retired two
+  or more cycles before, and the subsystem does not hold the lead at its read or write port
+  in that cycle, as the port terms of Lead stalls define it (``s_lead_arvalid`` high with
+  ``s_lead_arready`` low, ``s_lead_awvalid`` high with ``s_lead_awready`` low, or
+  ``s_lead_wvalid`` high with ``s_lead_wready`` low). A cycle that does not count ends the
+  run, so a port hold ends it as well, and the next cycle that counts starts a new run of
+  64. A cycle counts whether or not the pace limit also holds the lead. A stall that starts
+  in the cycle after the lead retires the loads of its last accepted reads counts from its
+  second cycle. This ends, for example, a replay in which the lead sleeps at a wake event
+  whose lines its mie no longer enables. A lead that waits at ARREADY, for example for the
+  limit of 16 open reads and orphans after two rollbacks in a row (see Lead reads), is not
+  counted however long it waits.
 
 A trap record that ends a replay early is logged as a new event. Such a record is an IRQ
 trap, because the NMI reaches a replaying lead only in step 2 of a logged NMI event, whose
@@ -1636,7 +1644,7 @@ completes the end:
    * - a read that misses its retained entry
      - the first cycle it is presented
      - 3
-   * - the 64th cycle without progress at an event
+   * - the 64th counted cycle at an event
      - that cycle
      - 2
    * - nothing left at the resume

@@ -25,7 +25,7 @@ interface hlsc_ctl_if;
                input evt_valid, input evt, output werr_line);
   modport rcv(input resync_req, output resync_ack, output rb_active, output rs_active,
               output rb_done, output rb_cycles, output fence_stall, output replay,
-              input port_reads);
+              input port_stall, input port_reads);
   modport port(output port_stall, output port_reads);
   modport irq(output evt_valid, output evt, input werr_line);
 endinterface
