@@ -1,4 +1,5 @@
-// Proof harness for the rollback time of the recovery sequencer with cores that halt in time.
+// Proof harness for the rollback time of the recovery sequencer with cores that halt in time,
+// and for its replay idle count at a lead held at its port.
 module hlsc_recovery_proof
   import hlsc_pkg::*;
 #(
@@ -25,6 +26,7 @@ module hlsc_recovery_proof
     input logic      [      1:0] rp_left_miss,
     input logic      [      1:0] rp_left_more,
     input logic      [      7:0] port_reads,
+    input logic                  port_stall,
     input logic                  resync_req,
     input logic                  fwd_open,
     input logic                  fwd_write_open,
@@ -83,6 +85,7 @@ module hlsc_recovery_proof
   assign rcv.fwd_open            = fwd_open;
   assign rcv.fwd_write_open      = fwd_write_open;
   assign ctl.port_reads          = port_reads;
+  assign ctl.port_stall          = port_stall;
   assign fence.shim_full         = shim_full;
   assign fence.sb_full           = sb_full;
   assign fence.sb_empty          = sb_empty;
@@ -280,6 +283,25 @@ module hlsc_recovery_proof
     end
   end
 
+  // REPLAY IDLE COUNT
+  // A cycle in which the lead waits at its read or write port does not advance the count
+  // and ends its run: the count never exceeds the cycles since the last such cycle, and
+  // the count does not end the replay in one.
+  age_t since_hold_q;  // cycles since the last port hold, saturating
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_hold_q <= '1;
+    else if (port_stall) since_hold_q <= '0;
+    else if (since_hold_q != '1) since_hold_q <= since_hold_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      p_port_hold_count : assert (age_t'(dut.held_cnt_q) <= since_hold_q);
+      p_port_hold_no_stuck : assert (!(port_stall && dut.replay_stuck));
+    end
+  end
+
   // TRAFFIC
   always_ff @(posedge clk) begin
     if (started_q && rst_n && !owed_q && owes) begin
@@ -294,6 +316,7 @@ module hlsc_recovery_proof
     end
     if (started_q && rst_n) begin
       c_rollback_in_replay : cover (starts && rcv.replay);
+      c_port_hold_in_run : cover (port_stall && dut.held_cnt_q != '0);
     end
   end
 

@@ -28,10 +28,12 @@ module hlsc_recovery_chk
     input logic        [SEQ_W-1:0]               lead_last,
     input logic        [      1:0]               lead_peek_valid,
     input logic        [      7:0]               port_reads,
+    input logic                                  port_stall,
     input logic        [      7:0]               loads_q,
     input logic        [      1:0]               loads_now,
     input logic                                  replay_far,
     input logic                                  replay_stuck,
+    input logic        [      5:0]               held_cnt,  // log2 of REPLAY_BOUND bits
     input logic                                  resync_ack,
     input logic                                  rb_active,
     input logic                                  rs_active,
@@ -73,9 +75,10 @@ module hlsc_recovery_chk
   assign replay_early = rp_miss_read || rp_miss_evt || replay_far || replay_stuck;
   assign miss_open = replay && !replay_end && rp_miss_read;
 
-  // The lead fence comes from a logged event, the lead retires nothing and has no read open
+  // The lead fence comes from a logged event, the lead retires nothing, has no read open
+  // and is not held at its read or write port
   assign held = replay && !replay_end && lead_fence_en && !lead_halt_req && evt_fence &&
-      lead_peek_valid == '0 && port_reads == loads_q;
+      lead_peek_valid == '0 && port_reads == loads_q && !port_stall;
 
   // A fence that nothing else closes is the pace limit's
   logic pace_only;
@@ -270,6 +273,10 @@ module hlsc_recovery_chk
 
   a_replay_stuck_held :
   assert property (@(posedge clk) disable iff (!rst_n) replay_stuck |-> held);
+
+  // A cycle in which the lead waits at its port never advances the count and ends its run
+  a_replay_port_hold_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n) port_stall |=> held_cnt == '0);
 
   // COUNTERS
   // Both counts restart at every flush, so the lead never has more than RD_OUTST reads

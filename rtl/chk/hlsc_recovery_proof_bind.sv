@@ -12,5 +12,8 @@ bind hlsc_recovery hlsc_recovery_proof_chk u_recovery_proof_chk (
     .lead_sl_valid (lead_sl_valid),
     .lead_sl_idx   (lead_sl_idx),
     .trail_sl_valid(trail_sl_valid),
-    .trail_sl_idx  (trail_sl_idx)
+    .trail_sl_idx  (trail_sl_idx),
+    .port_stall    (ctl.port_stall),
+    .held_cnt      (held_cnt_q),
+    .replay_stuck  (replay_stuck)
 );

@@ -1,4 +1,5 @@
-// Rollback time with cores that halt in time, as proved on the unit.
+// Rollback time with cores that halt in time, and the replay idle count at a port hold, as
+// proved on the unit.
 module hlsc_recovery_proof_chk
   import hlsc_pkg::*;
 (
@@ -14,7 +15,10 @@ module hlsc_recovery_proof_chk
     input logic [1:0]               lead_sl_valid,
     input logic [1:0][SL_IDX_W-1:0] lead_sl_idx,
     input logic [1:0]               trail_sl_valid,
-    input logic [1:0][SL_IDX_W-1:0] trail_sl_idx
+    input logic [1:0][SL_IDX_W-1:0] trail_sl_idx,
+    input logic                     port_stall,
+    input logic [5:0]               held_cnt,  // log2 of 64 bits, the replay bound
+    input logic                     replay_stuck
 );
 
   localparam int unsigned DECIDE_BOUND = 2;  // fault to both halt requests
@@ -109,5 +113,23 @@ module hlsc_recovery_proof_chk
   a_total :
   assert property (@(posedge clk) disable iff (!rst_n)
       watched && since_q >= age_t'(TOTAL_BOUND) |-> !lead_halt_req);
+
+  // REPLAY IDLE COUNT
+  // A cycle in which the lead waits at its read or write port is not counted and ends the
+  // run, so the count never exceeds the cycles since the last such cycle, and the count
+  // never ends the replay in such a cycle.
+  age_t since_hold_q;  // cycles since the last port hold, saturating
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_hold_q <= '1;
+    else if (port_stall) since_hold_q <= '0;
+    else if (since_hold_q != '1) since_hold_q <= since_hold_q + 1'b1;
+  end
+
+  a_port_hold_count :
+  assert property (@(posedge clk) disable iff (!rst_n) age_t'(held_cnt) <= since_hold_q);
+
+  a_port_hold_no_stuck :
+  assert property (@(posedge clk) disable iff (!rst_n) port_stall |-> !replay_stuck);
 
 endmodule
