@@ -1,4 +1,5 @@
-// Unit testbench of fault manager, recovery sequencer and registers at the end of a resync drain.
+// Unit testbench of fault manager, recovery sequencer and registers at the end of a resync drain,
+// and of the replay idle count at a lead held at its port (+case=replay_port_hold).
 module tb_recovery;
   import hlsc_pkg::*;
 
@@ -14,6 +15,9 @@ module tb_recovery;
   localparam logic [31:0] IRQ_ROLLBACK = 32'(1) << IRQB_ROLLBACK;
   localparam logic [31:0] IRQ_RESYNC = 32'(1) << IRQB_RESYNC;
   localparam logic [31:0] IRQ_DONE = IRQ_ROLLBACK | IRQ_RESYNC;
+  localparam int unsigned REPLAY_BOUND = 64;  // counted cycles at an event that end a replay
+  localparam int unsigned PRE_HOLD_CYCLES = 20;  // counted replay cycles before the port hold
+  localparam int unsigned PORT_HOLD_CYCLES = 100;  // port hold, longer than REPLAY_BOUND
 
   logic clk;
   logic rst_n;
@@ -122,19 +126,22 @@ module tb_recovery;
 
   // SURROUNDINGS
   // Everything retired is verified and written, so only the store buffer keeps the drain
-  // open. The bench empties it to end the drain in a cycle of its choice.
+  // open. The bench empties it to end the drain in a cycle of its choice. For the replay case
+  // a logged event is left and holds the lead fence, and the lead port may hold the lead.
   logic sb_empty;
   logic fault_now;
+  logic evt_left;
+  logic port_hold;
 
   always_comb begin
     rcv.rp_miss_read     = 1'b0;
     rcv.rp_left_read     = 1'b0;
     rcv.rp_miss_evt      = 1'b0;
-    rcv.rp_left_evt      = 1'b0;
+    rcv.rp_left_evt      = evt_left;
     rcv.fwd_open         = 1'b0;
     rcv.fwd_write_open   = 1'b0;
     ctl.port_reads       = '0;
-    ctl.port_stall       = 1'b0;
+    ctl.port_stall       = port_hold;
     ctl.evt_valid        = 1'b0;
     ctl.evt              = '0;
     verify.valid         = '0;
@@ -143,7 +150,7 @@ module tb_recovery;
     fence.sb_full        = 1'b0;
     fence.sb_empty       = sb_empty;
     fence.sb_written     = 1'b1;
-    fence.evt_hold       = 1'b0;
+    fence.evt_hold       = evt_left;
     fence.evt_seq        = '0;
     fence.evt_last       = 1'b0;
     fence.pace_en        = 1'b0;
@@ -191,6 +198,7 @@ module tb_recovery;
   int rollback_pulses;
   int resync_acks;
   int rb_dones;
+  int replay_faults;
   longint unsigned rb_done_at;
   int unsigned rb_cycles_seen;
   bit discard_seen;
@@ -213,6 +221,7 @@ module tb_recovery;
         rb_cycles_seen <= ctl.rb_cycles;
       end
       if (rcv.discard) discard_seen <= 1'b1;
+      if (rcv_fault.valid && rcv_fault.info.src == FSRC_REPLAY) replay_faults <= replay_faults + 1;
     end
   end
 
@@ -223,6 +232,7 @@ module tb_recovery;
 
   task automatic clear_record();
     rollback_pulses = 0;
+    replay_faults   = 0;
     resync_acks     = 0;
     rb_dones        = 0;
     rb_done_at      = 0;
@@ -385,12 +395,94 @@ module tb_recovery;
     if (fm.safe) fail("safe state");
   endtask
 
+  // A rollback whose replay keeps a logged event left, with the lead fence set by it alone,
+  // no read open and nothing retired. After PRE_HOLD_CYCLES counted cycles the lead port
+  // holds the lead for PORT_HOLD_CYCLES cycles, which must neither end the replay nor count.
+  // From the first cycle without the hold the replay must end early after exactly
+  // REPLAY_BOUND counted cycles, with one replay fault.
+  task automatic replay_port_hold_run();
+    longint unsigned limit;
+    longint unsigned replay_from;
+    longint unsigned free_from;
+    longint unsigned end_at;
+    clear_record();
+    @(negedge clk);
+    evt_left  = 1'b1;
+    fault_now = 1'b1;
+    @(negedge clk);
+    fault_now = 1'b0;
+
+    // The first replay cycle is the one with rb_done
+    limit = cycle + 200;
+    while (!ctl.rb_done && cycle < limit) @(negedge clk);
+    if (!ctl.rb_done) begin
+      fail("the rollback did not reach its replay");
+      return;
+    end
+    replay_from = cycle;
+    repeat (PRE_HOLD_CYCLES) begin
+      if (!rcv.replay || rcv.replay_end) fail("the replay ended before the port hold");
+      @(negedge clk);
+    end
+
+    port_hold = 1'b1;
+    $display("tb_recovery: replay from cycle %0d, port hold from cycle %0d to %0d", replay_from,
+             cycle, cycle + PORT_HOLD_CYCLES - 1);
+    for (int unsigned held = 0; held < PORT_HOLD_CYCLES; held++) begin
+      if (!rcv.replay || rcv.replay_end || rcv_fault.valid) begin
+        fail($sformatf("replay %b, replay_end %b, fault %b in cycle %0d of the port hold",
+                       rcv.replay, rcv.replay_end, rcv_fault.valid, held + 1));
+        port_hold = 1'b0;
+        evt_left  = 1'b0;
+        return;
+      end
+      @(negedge clk);
+    end
+    port_hold = 1'b0;
+    free_from = cycle;
+    if (replay_faults != 0) fail($sformatf("%0d replay faults during the port hold", replay_faults));
+
+    // The 64th counted cycle is free_from + 63, and the end is shown in the cycle after it
+    limit = cycle + 2 * REPLAY_BOUND;
+    while (rcv.replay && !rcv.replay_end && cycle < limit) begin
+      if (rcv_fault.valid) fail($sformatf("fault before the end in cycle %0d", cycle));
+      @(negedge clk);
+    end
+    end_at = cycle;
+    if (!rcv.replay_end) begin
+      fail($sformatf("no replay end within %0d cycles after the port hold", 2 * REPLAY_BOUND));
+    end else if (end_at - free_from != REPLAY_BOUND) begin
+      fail($sformatf("the replay ended %0d cycles after the port hold, expected %0d",
+                     end_at - free_from, REPLAY_BOUND));
+    end else begin
+      $display("tb_recovery: replay end in cycle %0d, %0d cycles after the port hold", end_at,
+               end_at - free_from);
+    end
+    if (!(rcv_fault.valid && rcv_fault.info.src == FSRC_REPLAY))
+      fail("no replay fault with the end");
+    evt_left = 1'b0;
+
+    wait_cycles(4);
+    @(negedge clk);
+    if (replay_faults != 1) fail($sformatf("%0d replay faults, expected 1", replay_faults));
+    if (rb_dones != 1) fail($sformatf("%0d rollbacks completed", rb_dones));
+    expect_reg(REG_STAT_REPLAY, '1, 32'd1, "after the replay");
+    expect_reg(REG_BUCKET_BASE + APB_ADDR_W'(4 * int'(FSRC_REPLAY)), '1, 32'd1,
+               "replay bucket after the replay");
+    expect_reg(REG_STATUS, STATUS_BUSY | STATUS_REPLAY, '0, "after the replay");
+    if (fm.safe) fail("safe state");
+  endtask
+
   initial begin
     int unsigned offset;
+    string       test_case;
     if (!$value$plusargs("offset=%d", offset)) offset = 0;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "drain_fault";
     rst_n       = 1'b0;
     sb_empty    = 1'b0;
     fault_now   = 1'b0;
+    evt_left    = 1'b0;
+    port_hold   = 1'b0;
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite  = 1'b0;
@@ -401,12 +493,20 @@ module tb_recovery;
     rst_n = 1'b1;
     wait_cycles(10);
 
-    phase = "resync alone";
-    resync_run(1'b0, 0);
-    wait_cycles(20);
-    phase = $sformatf("resync with a fault %0d cycles before the end of its drain", offset);
-    resync_run(1'b1, offset);
-    wait_cycles(20);
+    if (test_case == "replay_port_hold") begin
+      phase = "replay with a port hold";
+      replay_port_hold_run();
+      wait_cycles(20);
+    end else if (test_case == "drain_fault") begin
+      phase = "resync alone";
+      resync_run(1'b0, 0);
+      wait_cycles(20);
+      phase = $sformatf("resync with a fault %0d cycles before the end of its drain", offset);
+      resync_run(1'b1, offset);
+      wait_cycles(20);
+    end else begin
+      fail($sformatf("unknown case %s", test_case));
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
