@@ -8,7 +8,7 @@ review of the amended plan, and DR-19 to DR-29 from a review of the changed plan
 worked cases through the specification and the microarchitecture notes. DR-pace-1 to
 DR-pace-10 come from a review of the pace limit of the lead fence and of the wake event of
 a read in the WFI's own cycle, given only the requirements and the changed specification.
-DR-pace-3 is not fixed, and the README lists it. The last column
+The fix of DR-pace-3 is in, and its top-level tests are still to be run. The last column
 gives the result of the named test or run in ``make test``, except DR-11, whose load-queue
 assertion runs in every test and whose macro mapping ``make synth`` shows.
 
@@ -992,9 +992,15 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        the lead's next read is refused, the lead retires nothing and the count runs out, so
        a legal lead gets a replay fault.
      - medium, false replay fault
-     - Not changed. The README lists it among the known issues.
-     - none
-     - open
+     - A cycle in which the subsystem holds the lead at its read or write port (the port
+       terms of Lead stalls, ``port_stall`` of the lead port) does not count and ends the
+       run of counted cycles. The recovery checker asserts that such a cycle clears the
+       count, and the recovery proof that the count never exceeds the cycles since the
+       last one.
+     - ``unit_recovery_replay_port_hold``, ``test_replay_orphan_hold_l64``,
+       ``test_replay_orphan_hold_l1000``, ``test_replay_orphan_hold_thresh1``
+     - passes (``unit_recovery_replay_port_hold`` on both simulators, recovery proof);
+       the three top-level tests to be run
    * - DR-pace-4
      - The idle count said both that no limit may hold the lead and that the pace limit does
        not stop the count, so its 64th cycle had two readings.

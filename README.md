@@ -243,9 +243,11 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   every later trailing answer by ARLEN cycles, which the limit does not follow. The lead is
   also held for five cycles after every record that logs an event, which a lead taking events
   back to back pays for.
-- A replay can still end by its idle count while the lead waits at ARREADY. After two
-  rollbacks with a device slower than 64 cycles the open reads and orphans reach 16, the
-  lead's next read is refused, and a legal lead gets a replay fault. No test reaches it.
+- A lead held at its port no longer counts towards the replay idle count (DR-pace-3), but
+  no top-level test has yet run the case that needed it, two rollbacks in a row leaving 16
+  open reads and orphans so that the lead's next read is refused in the replay. Its tests
+  `test_replay_orphan_hold_l64`, `_l1000` and `_thresh1` are not yet in `dv/tests.list`
+  and have not run. `unit_recovery_replay_port_hold` covers the sequencer.
 - No top-level test has a replayed device read that misses its retained entry while it
   waits on ARREADY with an event pending, because the lead must retire the read before it
   logs the event. The synchronizer's unit bench covers it.
