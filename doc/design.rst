@@ -687,9 +687,9 @@ Hazards:
 - A fault during REPLAY starts a new rollback, whose flush rewinds the logs again.
 - The replay also ends early, with a replay fault, when the lead retires record E + 64 while
   retained reads or events are left, or retires nothing for 64 cycles while a logged event
-  alone holds its fence, no accepted read waits for its record and the lead port does not
-  hold a lead request (``port_stall`` of the control interface). A cycle with a port hold
-  restarts the count.
+  alone holds its fence, no accepted read waits for its record and no lead read waits for
+  room (``port_read_wait`` of the control interface, ARREADY low for any reason but a W
+  beat ahead of its AW). A cycle with such a wait restarts the count.
 - In SAFE ``halt_req`` and discard stay high, and one flush is issued once both cores are
   halted or the halt has timed out.
 

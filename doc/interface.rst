@@ -1197,9 +1197,14 @@ Rules for both cores
 - A load is presented only when the core will retire it. Its record must be admitted by the
   fence in that cycle, and once its read is presented the core retires that record as its
   next load-class record before it takes any interrupt. No read of a record after a WFI is
-  presented before the cycle in which that WFI retires. The record is
+  presented before the cycle in which that WFI retires, and a core that sleeps after the WFI
+  presents none until it wakes, so a read in the WFI's own cycle comes from a core that
+  woke at once. The record is
   numbered at most 32 after the last record the core has retired, so that a replay reaches
   every retained read before record E + 64 (see Replay).
+- A running core that its fence admits, that is not asleep and that waits neither at its
+  data port nor for an answer retires its next record within 63 cycles, instruction fetch
+  included, because a replay ends by its idle count after 64 such cycles (see Replay).
 - A read is presented only after the last W beat of every older write has been accepted in
   an earlier cycle.
 - At most 8 reads of a core are accepted and not yet retired.
@@ -1543,7 +1548,9 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
 - The lead's live interrupt lines and NMI are masked. The lead fence stops the lead at each
   logged event, and the event is delivered to the lead by the three steps above. Step 2
   does not open in a cycle in which a lead record on the port ends the replay early (see
-  below), so the lead is never driven an event that the end drops. The trailing core gets
+  below), so a lead that ends the replay with a record is never driven an event that the
+  end drops. An end by the idle count can drop an event whose step 2 is open, which the
+  lead has not taken. The trailing core gets
   the same events as in normal operation.
 - An NMI that the lead takes at a logged NMI event repeats one it took before the rollback,
   so its trap record takes no pending NMI.
@@ -1551,9 +1558,11 @@ what it did before. Let E be ``lead_last`` at the halt. During the replay:
   ARADDR, ARSIZE and ARLEN are equal, the read is answered from the entry once it is
   filled, in the second cycle after its AR handshake at the earliest, and is never
   reissued. Its new load-queue entry gets the same data and response.
-  Otherwise the replay ends early and the read proceeds as new. The read is matched in the
-  first cycle it is presented, whether or not it is accepted then, and after a miss the
-  lead fence is open from the next cycle unless a limit closes it.
+  Otherwise the replay ends early and the read proceeds as new. The read is matched in every
+  cycle in which it is presented and side-effecting, from the first, whether or not it is
+  accepted then, so a read that a region change makes side-effecting while it waits is
+  matched from that cycle. After a miss the lead fence is open from the next cycle unless a
+  limit closes it.
 - Ordinary reads are always reissued with a new merge and never end the replay.
 
 The replay ends early, counting one replay fault, when:
@@ -1567,17 +1576,21 @@ The replay ends early, counting one replay fault, when:
   when the lead retires nothing in it, a logged event alone sets its fence, at S in step 1
   or at S + 1 in step 2 (no halt or other limit), every read accepted from the lead since
   the last flush, up to the cycle before, belongs to a load-class record that it retired two
-  or more cycles before, and the subsystem does not hold the lead at its read or write port
-  in that cycle, as the port terms of Lead stalls define it (``s_lead_arvalid`` high with
-  ``s_lead_arready`` low, ``s_lead_awvalid`` high with ``s_lead_awready`` low, or
-  ``s_lead_wvalid`` high with ``s_lead_wready`` low). A cycle that does not count ends the
-  run, so a port hold ends it as well, and the next cycle that counts starts a new run of
-  64. A cycle counts whether or not the pace limit also holds the lead. A stall that starts
-  in the cycle after the lead retires the loads of its last accepted reads counts from its
-  second cycle. This ends, for example, a replay in which the lead sleeps at a wake event
-  whose lines its mie no longer enables. A lead that waits at ARREADY, for example for the
-  limit of 16 open reads and orphans after two rollbacks in a row (see Lead reads), is not
-  counted however long it waits.
+  or more cycles before, and no read of the lead waits for room in the subsystem in that
+  cycle. A read waits for room when ``s_lead_arvalid`` is high and ``s_lead_arready`` low
+  for any reason of Lead reads other than a W beat that waits for its AW (the limit of 8
+  open reads, the limit of 16 open reads and orphans, a load-queue entry or a retained-read
+  entry). A cycle that does not count ends the run, and the next cycle that counts starts
+  a new run of 64. A cycle counts whether or not the pace limit also holds the lead. A
+  stall that starts in the cycle after the lead retires the loads of its last accepted
+  reads counts from its second cycle. This ends, for example, a replay in which the lead
+  sleeps at a wake event whose lines its mie no longer enables.
+
+  A lead that waits for room is held by the subsystem, which frees the room as the
+  interconnect answers and the trailing core verifies, so the count does not run however
+  long that takes. A read behind the lead's own W beat and the write channels are held by
+  the lead's own traffic. For a lead that keeps the core contract these holds last a few
+  cycles, and a lead stuck there is ended by the count.
 
 A trap record that ends a replay early is logged as a new event. Such a record is an IRQ
 trap, because the NMI reaches a replaying lead only in step 2 of a logged NMI event, whose

@@ -15,6 +15,7 @@ interface hlsc_ctl_if;
   // LEAD PORT TO REGISTERS
   logic             port_stall;    // a lead request waits on the subsystem this cycle
   logic [7:0]       port_reads;    // lead reads accepted since reset or the last flush, wrapping
+  logic             port_read_wait;  // a lead read waits for room in the subsystem this cycle
   // INTERRUPT SYNCHRONIZER AND REGISTERS
   logic             evt_valid;     // one cycle: an event was logged
   hlsc_evt_t        evt;
@@ -25,7 +26,7 @@ interface hlsc_ctl_if;
                input evt_valid, input evt, output werr_line);
   modport rcv(input resync_req, output resync_ack, output rb_active, output rs_active,
               output rb_done, output rb_cycles, output fence_stall, output replay,
-              input port_stall, input port_reads);
-  modport port(output port_stall, output port_reads);
+              input port_read_wait, input port_reads);
+  modport port(output port_stall, output port_reads, output port_read_wait);
   modport irq(output evt_valid, output evt, input werr_line);
 endinterface

@@ -58,5 +58,7 @@ module hlsc_lead_port
   assign lead_rd.present = axi.arvalid;
   assign ctl.port_stall = (axi.arvalid && !axi.arready) || (axi.awvalid && !axi.awready) ||
       (axi.wvalid && !axi.wready);
+  // A read behind the lead's own W beat waits for the lead, not for room
+  assign ctl.port_read_wait = axi.arvalid && !axi.arready && !w_ahead;
 
 endmodule

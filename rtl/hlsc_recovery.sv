@@ -231,14 +231,14 @@ module hlsc_recovery
 
   // REPLAY PROGRESS
   // A lead whose fence is set by a logged event alone, that has no read open and retires
-  // nothing, is held at that event. A cycle in which the lead waits at its read or write
-  // port is the subsystem's hold, not the lead's, and ends the count. The port hold depends
+  // nothing, is held at that event. A cycle in which its read waits for room in the
+  // subsystem is the subsystem's hold, not the lead's, and ends the count. The wait depends
   // on ARADDR through ARREADY, so it comes last.
   assign replay_far = seq_at_or_before(
       far_seq_q, lead_rec.last_seq
   ) && (rcv.rp_left_read || rcv.rp_left_evt);
   assign replay_held = state_q == ST_REPLAY && evt_fence_q &&
-                       lead_rec.peek_valid == '0 && reads_retired && !ctl.port_stall;
+                       lead_rec.peek_valid == '0 && reads_retired && !ctl.port_read_wait;
   assign replay_stuck = replay_held && held_cnt_q == HELD_CNT_W'(REPLAY_BOUND - 1);
   assign replay_early = rcv.rp_miss_read || rcv.rp_miss_evt || replay_far || replay_stuck;
 
