@@ -26,7 +26,7 @@ module hlsc_recovery_proof
     input logic      [      1:0] rp_left_miss,
     input logic      [      1:0] rp_left_more,
     input logic      [      7:0] port_reads,
-    input logic                  port_stall,
+    input logic                  port_read_wait,
     input logic                  resync_req,
     input logic                  fwd_open,
     input logic                  fwd_write_open,
@@ -85,7 +85,7 @@ module hlsc_recovery_proof
   assign rcv.fwd_open            = fwd_open;
   assign rcv.fwd_write_open      = fwd_write_open;
   assign ctl.port_reads          = port_reads;
-  assign ctl.port_stall          = port_stall;
+  assign ctl.port_read_wait          = port_read_wait;
   assign fence.shim_full         = shim_full;
   assign fence.sb_full           = sb_full;
   assign fence.sb_empty          = sb_empty;
@@ -291,14 +291,14 @@ module hlsc_recovery_proof
 
   always_ff @(posedge clk) begin
     if (!rst_n) since_hold_q <= '1;
-    else if (port_stall) since_hold_q <= '0;
+    else if (port_read_wait) since_hold_q <= '0;
     else if (since_hold_q != '1) since_hold_q <= since_hold_q + 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
       p_port_hold_count : assert (age_t'(dut.held_cnt_q) <= since_hold_q);
-      p_port_hold_no_stuck : assert (!(port_stall && dut.replay_stuck));
+      p_port_hold_no_stuck : assert (!(port_read_wait && dut.replay_stuck));
     end
   end
 
@@ -316,7 +316,7 @@ module hlsc_recovery_proof
     end
     if (started_q && rst_n) begin
       c_rollback_in_replay : cover (starts && rcv.replay);
-      c_port_hold_in_run : cover (port_stall && dut.held_cnt_q != '0);
+      c_port_hold_in_run : cover (port_read_wait && dut.held_cnt_q != '0);
     end
   end
 

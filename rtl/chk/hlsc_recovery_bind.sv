@@ -26,7 +26,7 @@ bind hlsc_recovery hlsc_recovery_chk u_recovery_chk (
     .lead_last      (lead_rec.last_seq),
     .lead_peek_valid(lead_rec.peek_valid),
     .port_reads     (ctl.port_reads),
-    .port_stall     (ctl.port_stall),
+    .port_read_wait     (ctl.port_read_wait),
     .loads_q        (loads_q),
     .loads_now      (loads_now),
     .replay_far     (replay_far),

@@ -28,7 +28,7 @@ module hlsc_recovery_chk
     input logic        [SEQ_W-1:0]               lead_last,
     input logic        [      1:0]               lead_peek_valid,
     input logic        [      7:0]               port_reads,
-    input logic                                  port_stall,
+    input logic                                  port_read_wait,
     input logic        [      7:0]               loads_q,
     input logic        [      1:0]               loads_now,
     input logic                                  replay_far,
@@ -78,7 +78,7 @@ module hlsc_recovery_chk
   // The lead fence comes from a logged event, the lead retires nothing, has no read open
   // and is not held at its read or write port
   assign held = replay && !replay_end && lead_fence_en && !lead_halt_req && evt_fence &&
-      lead_peek_valid == '0 && port_reads == loads_q && !port_stall;
+      lead_peek_valid == '0 && port_reads == loads_q && !port_read_wait;
 
   // A fence that nothing else closes is the pace limit's
   logic pace_only;
@@ -276,7 +276,7 @@ module hlsc_recovery_chk
 
   // A cycle in which the lead waits at its port never advances the count and ends its run
   a_replay_port_hold_no_count :
-  assert property (@(posedge clk) disable iff (!rst_n) port_stall |=> held_cnt == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) port_read_wait |=> held_cnt == '0);
 
   // COUNTERS
   // Both counts restart at every flush, so the lead never has more than RD_OUTST reads

@@ -13,7 +13,7 @@ bind hlsc_recovery hlsc_recovery_proof_chk u_recovery_proof_chk (
     .lead_sl_idx   (lead_sl_idx),
     .trail_sl_valid(trail_sl_valid),
     .trail_sl_idx  (trail_sl_idx),
-    .port_stall    (ctl.port_stall),
+    .port_read_wait    (ctl.port_read_wait),
     .held_cnt      (held_cnt_q),
     .replay_stuck  (replay_stuck)
 );

@@ -16,7 +16,7 @@ module hlsc_recovery_proof_chk
     input logic [1:0][SL_IDX_W-1:0] lead_sl_idx,
     input logic [1:0]               trail_sl_valid,
     input logic [1:0][SL_IDX_W-1:0] trail_sl_idx,
-    input logic                     port_stall,
+    input logic                     port_read_wait,
     input logic [5:0]               held_cnt,  // log2 of 64 bits, the replay bound
     input logic                     replay_stuck
 );
@@ -122,7 +122,7 @@ module hlsc_recovery_proof_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) since_hold_q <= '1;
-    else if (port_stall) since_hold_q <= '0;
+    else if (port_read_wait) since_hold_q <= '0;
     else if (since_hold_q != '1) since_hold_q <= since_hold_q + 1'b1;
   end
 
@@ -130,6 +130,6 @@ module hlsc_recovery_proof_chk
   assert property (@(posedge clk) disable iff (!rst_n) age_t'(held_cnt) <= since_hold_q);
 
   a_port_hold_no_stuck :
-  assert property (@(posedge clk) disable iff (!rst_n) port_stall |-> !replay_stuck);
+  assert property (@(posedge clk) disable iff (!rst_n) port_read_wait |-> !replay_stuck);
 
 endmodule

@@ -207,6 +207,7 @@ module tb_irq_replay;
   assign fm_bus.leak_restart    = '0;
   assign ctl_bus.resync_req     = resync_req;
   assign ctl_bus.port_stall     = 1'b0;
+  assign ctl_bus.port_read_wait = 1'b0;
   assign ctl_bus.port_reads     = port_reads;
   assign ctl_bus.werr_line      = 1'b0;
   assign fence_bus.shim_full    = 1'b0;

@@ -86,6 +86,7 @@ module tb_irq_sync;
   assign rcv_bus.rp_left_read = 1'b0;
   assign ctl_bus.resync_req   = 1'b0;
   assign ctl_bus.port_stall   = 1'b0;
+  assign ctl_bus.port_read_wait = 1'b0;
   assign ctl_bus.port_reads   = '0;
 
   // MODEL STATE

@@ -142,6 +142,7 @@ module tb_recovery;
     rcv.fwd_write_open   = 1'b0;
     ctl.port_reads       = '0;
     ctl.port_stall       = port_hold;
+    ctl.port_read_wait   = port_hold;
     ctl.evt_valid        = 1'b0;
     ctl.evt              = '0;
     verify.valid         = '0;
