@@ -3858,13 +3858,14 @@ void hlsc_ref_end(int64_t cycle) {
 
   /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2.
      A cycle counts only when every read accepted up to the cycle before belongs to a
-     load-class record retired two or more cycles before, and the lead is not held at its
-     read or write port. Any other cycle ends the run. */
+     load-class record retired two or more cycles before, and no lead read waits for room:
+     ARREADY low for any reason but a W beat of an earlier cycle still without its AW. Any
+     other cycle ends the run. */
   if (m.replay && !in_halt()) {
     event_t *held = lead_replay_event();
-    int port_hold = (m.l_arvalid && !m.l_arready) || (m.l_awvalid && !m.l_awready) ||
-                    (m.l_wvalid && !m.l_wready);
-    if (held && !now_obs.commit_valid[0][0] && !port_hold &&
+    int w_ahead = m.s_aw_count == 0 && m.s_w_count > 0;
+    int read_wait = m.l_arvalid && !m.l_arready && !w_ahead;
+    if (held && !now_obs.commit_valid[0][0] && !read_wait &&
         m.rd_tail - m.replay_reads_base <= m.loads_hist[1] - m.replay_loads_base)
       m.replay_idle++;
     else
