@@ -49,6 +49,8 @@ module hlsc_recovery
 
   state_e                  state_q;
   state_e                  state_next;
+  state_e                  state_kept;  // next state unless the replay ends
+  logic                    replay_ending;
   logic                    resync_run_q;  // the running sequence is a resync
   logic                    resync_run_next;
   logic                    pending_q;  // rollback decided while the cores were still halted
@@ -109,82 +111,87 @@ module hlsc_recovery
   assign safe_flush = state_q == ST_SAFE && !safe_flushed_q && (both_halted || timed_out_q);
 
   // SEQUENCER
+  // The replay's end is taken apart from the other transitions, because its idle count
+  // depends on ARREADY late in the cycle. No halt or drain output waits for it, as the end
+  // leads to neither.
   always_comb begin
-    state_next      = state_q;
+    state_kept      = state_q;
     resync_run_next = resync_run_q;
     case (state_q)
       ST_IDLE: begin
         if (fm.safe) begin
-          if (none_halted) state_next = ST_SAFE;
+          if (none_halted) state_kept = ST_SAFE;
         end else if (rollback_req) begin
           if (none_halted) begin
-            state_next      = ST_HALT;
+            state_kept      = ST_HALT;
             resync_run_next = 1'b0;
           end
         end else if (ctl.resync_req) begin
-          state_next      = ST_QUIET;
+          state_kept      = ST_QUIET;
           resync_run_next = 1'b1;
         end
       end
       ST_QUIET, ST_DRAIN: begin
         if (fm.safe) begin
-          if (none_halted) state_next = ST_SAFE;
+          if (none_halted) state_kept = ST_SAFE;
         end else if (rollback_req) begin
           if (none_halted) begin
-            state_next      = ST_HALT;
+            state_kept      = ST_HALT;
             resync_run_next = 1'b0;
           end
         end else if (state_q == ST_QUIET) begin
-          if (reads_retired) state_next = ST_DRAIN;
+          if (reads_retired) state_kept = ST_DRAIN;
         end else if (drained && none_halted) begin
-          state_next = ST_HALT;
+          state_kept = ST_HALT;
         end
       end
       ST_HALT: begin
         // A fault in the last drain cycle is decided in the first cycle of the resync halt
         if (rs_take) resync_run_next = 1'b0;
-        if (fm.safe) state_next = ST_SAFE;
-        else if (both_halted && !timed_out_q) state_next = ST_FLUSH;
+        if (fm.safe) state_kept = ST_SAFE;
+        else if (both_halted && !timed_out_q) state_kept = ST_FLUSH;
       end
       ST_FLUSH: begin
-        state_next = fm.safe ? ST_SAFE : ST_LOAD;
+        state_kept = fm.safe ? ST_SAFE : ST_LOAD;
       end
       ST_LOAD: begin
-        if (fm.safe) state_next = ST_SAFE;
-        else if (load_q == LOAD_CNT_W'(LOAD_CYCLES - 1)) state_next = ST_RESUME;
+        if (fm.safe) state_kept = ST_SAFE;
+        else if (load_q == LOAD_CNT_W'(LOAD_CYCLES - 1)) state_kept = ST_RESUME;
       end
       ST_RESUME: begin
-        if (fm.safe) state_next = ST_SAFE;
-        else state_next = resync_run_q ? ST_IDLE : ST_REPLAY;
+        if (fm.safe) state_kept = ST_SAFE;
+        else state_kept = resync_run_q ? ST_IDLE : ST_REPLAY;
       end
       ST_REPLAY: begin
         // A new fault in the replay starts a new rollback, the flush rewinds every log
         if (fm.safe) begin
-          if (none_halted) state_next = ST_SAFE;
+          if (none_halted) state_kept = ST_SAFE;
         end else if (rollback_req) begin
           if (none_halted) begin
-            state_next      = ST_HALT;
+            state_kept      = ST_HALT;
             resync_run_next = 1'b0;
           end
-        end else if (replay_early || replay_done) begin
-          state_next = ST_END;
         end
       end
       ST_END: begin
-        if (fm.safe) state_next = none_halted ? ST_SAFE : ST_IDLE;
-        else if (rollback_req && none_halted) state_next = ST_HALT;
-        else state_next = ST_IDLE;
+        if (fm.safe) state_kept = none_halted ? ST_SAFE : ST_IDLE;
+        else if (rollback_req && none_halted) state_kept = ST_HALT;
+        else state_kept = ST_IDLE;
         resync_run_next = 1'b0;
       end
-      default: state_next = ST_SAFE;
+      default: state_kept = ST_SAFE;
     endcase
   end
 
   logic halting_next;
   logic closing_next;
 
-  assign halting_next = state_next inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME, ST_SAFE};
-  assign closing_next = halting_next || state_next == ST_DRAIN || fence.shim_full || fence.sb_full;
+  assign replay_ending = state_q == ST_REPLAY && !fm.safe && !rollback_req &&
+                         (replay_early || replay_done);
+  assign state_next = replay_ending ? ST_END : state_kept;
+
+  assign halting_next = state_kept inside {ST_HALT, ST_FLUSH, ST_LOAD, ST_RESUME, ST_SAFE};
+  assign closing_next = halting_next || state_kept == ST_DRAIN || fence.shim_full || fence.sb_full;
 
   // STATE LOAD INDICES
   logic [1:0]               load_valid;
