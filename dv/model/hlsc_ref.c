@@ -12,6 +12,7 @@
 #define LQ_ENTRIES     256
 #define SE_ENTRIES     16
 #define RD_OPEN_MAX    8
+#define RD_ORPHAN_MAX  16    /* open lead reads and orphans together */
 #define EVT_ENTRIES    8
 #define EVT_MASK_AT    6
 #define NUM_SRC        7
@@ -747,6 +748,14 @@ static int lead_open_reads(void) {
   for (int64_t r = m.rd_head; r < m.rd_tail; r++)
     if (!m.rd[r % RD_RING].done) open++;
   return open;
+}
+
+/* Reads answered locally in a halt whose interconnect answer is still to come */
+static int lead_orphans(void) {
+  int orphans = 0;
+  for (int64_t n = m.msent_head; n < m.msent_tail; n++)
+    if (m.rd[m.msent[n % RD_RING] % RD_RING].local) orphans++;
+  return orphans;
 }
 
 static int sb_occupancy(void) {
@@ -3643,15 +3652,15 @@ static void lead_port_rules(void) {
     error(REF_CAT_PORT, "lead write held with %d entries in use and %d responses waiting",
           sb_occupancy(), m.lead_b_count);
 
-  /* A read waits only for the open-read, load-queue and retained-entry limits. Retained
-     entries are reused in order, and one dropped while its response is still to come stays
-     taken until then, so a side-effecting read may wait for it. */
+  /* A read waits only for the open-read, orphan, load-queue and retained-entry limits.
+     Retained entries are reused in order, and one dropped while its response is still to
+     come stays taken until then, so a side-effecting read may wait for it. */
   if (m.l_arvalid && !m.l_arready && !m.resync_req && !m.safe && open < RD_OPEN_MAX &&
-      !(m.s_aw_count == 0 && m.s_w_count > 0) &&
+      open + lead_orphans() < RD_ORPHAN_MAX && !(m.s_aw_count == 0 && m.s_w_count > 0) &&
       (m.lq_tail - m.lq_head) < LQ_ENTRIES - 4 && lq_se_used() < SE_ENTRIES - 1 &&
       !(se_response_owed() && region_hit((uint32_t)now_obs.s_ar_shown[0].b)))
-    error(REF_CAT_PORT, "lead read held with %d open and %lld load entries in use", open,
-          (long long)(m.lq_tail - m.lq_head));
+    error(REF_CAT_PORT, "lead read held with %d open, %d orphans and %lld load entries in use",
+          open, lead_orphans(), (long long)(m.lq_tail - m.lq_head));
 
   next = next_to_send();
   /* No lead read is offered on the master from the rise of halt_req until it falls */
