@@ -3867,10 +3867,13 @@ void hlsc_ref_end(int64_t cycle) {
 
   /* A replay that an event alone holds for 64 cycles ends, counting the cycles of step 2.
      A cycle counts only when every read accepted up to the cycle before belongs to a
-     load-class record retired two or more cycles before. */
+     load-class record retired two or more cycles before. A cycle in which the subsystem
+     holds the lead at its read or write port does not count and starts the run again. */
   if (m.replay && !in_halt()) {
     event_t *held = lead_replay_event();
-    if (held && !now_obs.commit_valid[0][0] &&
+    int port_held = (m.l_arvalid && !m.l_arready) || (m.l_awvalid && !m.l_awready) ||
+                    (m.l_wvalid && !m.l_wready);
+    if (held && !now_obs.commit_valid[0][0] && !port_held &&
         m.rd_tail - m.replay_reads_base <= m.loads_hist[1] - m.replay_loads_base)
       m.replay_idle++;
     else
