@@ -301,6 +301,7 @@ module hlsc_tb_test
 `include "hlsc_tb_tests_order.svh"
 `include "hlsc_tb_tests_pace.svh"
 `include "hlsc_tb_tests_wake_read.svh"
+`include "hlsc_tb_tests_orphan.svh"
 
   initial begin
     rst_n = 1'b0;

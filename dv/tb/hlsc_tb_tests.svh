@@ -1260,6 +1260,7 @@
         if (!found) run_order_test(name, found);
         if (!found) run_pace_test(name, found);
         if (!found) run_wake_read_test(name, found);
+        if (!found) run_orphan_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
