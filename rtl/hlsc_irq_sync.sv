@@ -151,6 +151,7 @@ module hlsc_irq_sync
   logic                  lead_next_nmi;
   logic      [SEQ_W-1:0] lead_seq_hold;
   logic      [SEQ_W-1:0] lead_seq_open;
+  logic      [SEQ_W-1:0] seq_plus     [EVT_DEPTH];
 
   assign lead_evt           = evt.entries[slot_of(rptr_q)];
   assign lead_after         = evt.entries[slot_of(rptr_q+1'b1)];
@@ -232,8 +233,14 @@ module hlsc_irq_sync
   )] : evt.entry_nmi[slot_of(
       rptr_q
   )];
+  // S + 1 of every entry comes from the log registers, so the late select picks a sum
+  always_comb begin
+    for (int i = 0; i < EVT_DEPTH; i++) seq_plus[i] = evt.entries[i].seq + 1'b1;
+  end
+
   assign lead_seq_hold = lead_advance ? lead_after.seq : lead_evt.seq;
-  assign lead_seq_open = lead_advance ? lead_after.seq + 1'b1 : lead_evt.seq + 1'b1;
+  assign lead_seq_open = lead_advance ? seq_plus[slot_of(rptr_q+1'b1)] :
+      seq_plus[slot_of(rptr_q)];
   assign replay_hold = evt.walk_replay && !lead_leaving &&
       (lead_advance ? lead_pending_after : rptr_q != evt.tail);
 
