@@ -8,7 +8,8 @@ review of the amended plan, and DR-19 to DR-29 from a review of the changed plan
 worked cases through the specification and the microarchitecture notes. DR-pace-1 to
 DR-pace-10 come from a review of the pace limit of the lead fence and of the wake event of
 a read in the WFI's own cycle, given only the requirements and the changed specification.
-The fix of DR-pace-3 is in, and its top-level tests are still to be run. The last column
+DR-idle-1 to DR-idle-6 come from a review of the changed idle count of a replay, given the
+requirements and the changed rule, and from the tests written for it. The last column
 gives the result of the named test or run in ``make test``, except DR-11, whose load-queue
 assertion runs in every test and whose macro mapping ``make synth`` shows.
 
@@ -992,15 +993,14 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        the lead's next read is refused, the lead retires nothing and the count runs out, so
        a legal lead gets a replay fault.
      - medium, false replay fault
-     - A cycle in which the subsystem holds the lead at its read or write port (the port
-       terms of Lead stalls, ``port_stall`` of the lead port) does not count and ends the
-       run of counted cycles. The recovery checker asserts that such a cycle clears the
-       count, and the recovery proof that the count never exceeds the cycles since the
-       last one.
+     - A cycle in which a lead read waits for room in the subsystem (ARREADY low for any
+       reason but a W beat ahead of its AW, ``port_read_wait`` of the lead port) does not
+       count and ends the run of counted cycles. The recovery checker asserts that such a
+       cycle clears the count, and the recovery proof that the count never exceeds the
+       cycles since the last one.
      - ``unit_recovery_replay_port_hold``, ``test_replay_orphan_hold_l64``,
        ``test_replay_orphan_hold_l1000``, ``test_replay_orphan_hold_thresh1``
-     - passes (``unit_recovery_replay_port_hold`` on both simulators, recovery proof);
-       the three top-level tests to be run
+     - passes
    * - DR-pace-4
      - The idle count said both that no limit may hold the lead and that the pace limit does
        not stop the count, so its 64th cycle had two readings.
@@ -1060,4 +1060,60 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
      - The schedule writes each store in the cycle after it retires, one write a cycle, and
        reads a later load no earlier than the cycle after that write.
      - ``test_pace_random_*`` (stores between the loads), ``unit_lead_pace_*``
+     - passes
+   * - DR-idle-1
+     - A read presented while ordinary, refused at ARREADY, and made side-effecting by a
+       region write while it waits needs a retained entry during a replay whose 16 kept
+       entries free only when the replay ends. The text matched a read only in its first
+       cycle, so with waiting cycles left out of the count the replay would never end.
+     - high, hang in the text
+     - The text now gives what the lead port does: a read is matched in every cycle in
+       which it is presented and side-effecting, so from the region's first cycle it misses
+       the next kept entry and ends the replay.
+     - ``test_replay_region_wait``
+     - see the test list
+   * - DR-idle-2
+     - With every port hold left out of the count, a lead that breaks the contract and
+       keeps a W beat ahead of its AW, or leaves four responses waiting for BREADY, holds
+       itself at its port, and the replay never ends. No other rule ends it, because the
+       lead retires nothing and no store is due.
+     - high, hang
+     - Only waits for room in the subsystem are left out. A read behind the lead's own W
+       beat and the write channels count, because a lead that keeps the contract is held
+       there for a few cycles.
+     - ``test_replay_w_without_aw``
+     - see the test list
+   * - DR-idle-3
+     - A lead that retires a WFI, presents the next read in the same cycle and then sleeps
+       freezes the wake event's lines at that cycle. A later line wakes it, the trailing
+       core is never woken, and the replay repeats the sleep.
+     - high, hang for a core outside the models' behaviour
+     - The core rules state that a core that sleeps after a WFI presents no read until it
+       wakes, so a read in the WFI's own cycle comes from a core that woke at once. Both
+       core models present it only then.
+     - none, the core monitor does not check the rule
+     - open in the monitor
+   * - DR-idle-4
+     - A core whose instruction fetch stalls for 64 cycles in step 1, with no read open and
+       no port held, gets a replay fault from the idle count.
+     - medium, false replay fault for an integration
+     - The core rules state that a running core that is admitted and not held retires its
+       next record within 63 cycles, instruction fetch included.
+     - none, the core models fetch at once
+     - specification only
+   * - DR-idle-5
+     - The table of replay ends spoke of the 64th cycle without progress, and the text said
+       that the lead is never driven an event that an end drops, which an idle end in step
+       2 does.
+     - low, wording
+     - The table speaks of the 64th counted cycle, and the text names the idle end.
+     - none, wording only
+     - fixed
+   * - DR-idle-6
+     - A replay whose flush logged a wake event at E, with all 16 retained entries matched
+       and still unverified, holds the lead's device read of E + 1 at ARREADY for about
+       L - 60 cycles. From L = 125 the old count ended the replay with a fault.
+     - medium, false replay fault
+     - As DR-pace-3, a wait for a retained entry is a wait for room.
+     - ``test_replay_port_hold_retained``
      - passes
