@@ -4,6 +4,7 @@ rtl/chk/hlsc_compare_chk.sv
 rtl/chk/hlsc_fault_mgr_chk.sv
 rtl/chk/hlsc_fault_mgr_proof_chk.sv
 rtl/chk/hlsc_irq_log_chk.sv
+rtl/chk/hlsc_lead_pace_ref_pkg.sv
 rtl/chk/hlsc_lead_pace_chk.sv
 rtl/chk/hlsc_irq_sync_chk.sv
 rtl/chk/hlsc_irq_sync_proof_chk.sv

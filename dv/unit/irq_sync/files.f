@@ -13,6 +13,7 @@ rtl/hlsc_irq_log.sv
 rtl/hlsc_lead_pace.sv
 rtl/hlsc_irq_sync.sv
 rtl/chk/hlsc_irq_log_chk.sv
+rtl/chk/hlsc_lead_pace_ref_pkg.sv
 rtl/chk/hlsc_lead_pace_chk.sv
 rtl/chk/hlsc_irq_sync_chk.sv
 rtl/chk/hlsc_irq_log_bind.sv

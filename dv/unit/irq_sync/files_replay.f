@@ -21,6 +21,7 @@ rtl/hlsc_recovery.sv
 rtl/chk/hlsc_trace_in_chk.sv
 rtl/chk/hlsc_trace_in_bind.sv
 rtl/chk/hlsc_irq_log_chk.sv
+rtl/chk/hlsc_lead_pace_ref_pkg.sv
 rtl/chk/hlsc_lead_pace_chk.sv
 rtl/chk/hlsc_irq_sync_chk.sv
 rtl/chk/hlsc_irq_log_bind.sv
