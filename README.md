@@ -154,7 +154,7 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
 | Line and branch coverage of the RTL | 90% | 99.8% lines, 98.5% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
-| Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16 | `make formal` |
+| Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16. The three pace-limit tasks added since pass when run alone: its schedule registers and its fence equal the reference schedule, proved by k-induction below the ceiling of its counters | `make formal` |
 | Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The 53 top-level tests added since ran at seeds 1 and 2 on the current RTL (106 runs): 104 passed, and `test_reset_edge_cores_split` failed twice on the testbench's device-FIFO scoreboard and the model in split mode, which were mended, after which it passed at seeds 1 to 5. On the current RTL every top-level test of both blocks ran at seed 201 (234 runs): 233 passed, and `test_split_resync_slow_write` found no trailing write open at its CTRL write, a stimulus that fails the same way on the RTL before the pace limit. The 27 tests of the pace limit and of a read in the WFI's own cycle ran at seeds 1 to 3 (81 runs): one wake-read run failed on the test's own stamp of a STATUS poll, which was mended, and the six wake-read tests then passed at seeds 1 to 4 | `make sweep` |
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
@@ -221,6 +221,10 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   replay walk as its scope. The shipped log reaches 7 of its 8 entries (two events logged in
   one lead cycle just below the mask), and 8 with the wake event of a rollback flush, which
   the simulation twin checks in every cycle.
+- The pace-limit proof leaves out a trail at the ceiling of the schedule counters. There the
+  unit's pair bit survives a shift that brings a stored next down with the trail, so the unit
+  and the reference disagree there. The lead stays far below the ceiling under the core contract,
+  which `a_no_saturation` checks in simulation.
 - Layout is unit by unit, so paths between units are timed only against the port budgets of
   the constraints, and the store buffer is laid out at 80 of its 176 entries. No
   combinational port-to-port path crosses units except those from `rst_n`, which keep every
