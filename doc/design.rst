@@ -544,8 +544,9 @@ Pace limit
 ~~~~~~~~~~
 
 ``hlsc_lead_pace`` sits inside the synchronizer and is laid out with it. It keeps the
-schedule of the fastest trailing core as saturating counters relative to the next cycle, so
-no cycle number is stored:
+schedule of the fastest trailing core as saturating counts of cycles ahead, so no cycle
+number is stored. The schedule of a cycle (``sched``) is formed in that cycle from the
+schedule of the cycle before and the records of the cycle before, both registered:
 
 .. list-table::
    :header-rows: 1
@@ -553,14 +554,16 @@ no cycle number is stored:
 
    * - register
      - content
-   * - ``sched_q.trail``, ``sched_q.pair``
-     - T of the youngest lead record, and whether two records have it (for N)
-   * - ``sched_q.read``
-     - R of the youngest load-class record
-   * - ``sched_q.write``
-     - W of the youngest store
-   * - ``sched_q.floor``
-     - F of the youngest event record
+   * - ``prior_q``
+     - the schedule of the cycle before: T of the youngest lead record (``trail``), N, the
+       earliest T of a record that is not an event record (``next``, T plus one when two
+       records have it), R of the youngest load-class record, W of the youngest store and F
+       of the youngest event record
+   * - ``prior_case_q``
+     - the case of the cycle before, one-hot: its replay flag and no record, one record of
+       each of six classes, or two
+   * - ``prior_restart_q``
+     - the cycle before was a halt or split mode
    * - ``fresh_q``
      - no lead record since the last halt
    * - ``replay_q``
@@ -568,12 +571,21 @@ no cycle number is stored:
    * - ``pace_en_q``, ``pace_one_q``, ``pace_last_q``
      - decision in force: limit on, one more record allowed, ``lead_last``
 
-Each cycle the unit places the records of the lead commit port at relative cycle 0 in slot
-order and then shifts every counter down by one, with a floor of 0. A counter at 0 stands
-for any cycle up to the next one. The schedule cannot tell these apart, because every later
-admission is at least one cycle ahead. The counters are 9 bits wide. A record that the limit
-lets through has T at most L - 1 cycles ahead, so a legal lead never saturates them, and the
-checker asserts it.
+A class is a record's kind as the schedule sees it: event record or not, and load-class,
+store or other. Placing the records of a case at relative cycle 0 in slot order and then
+shifting every value down by one, with a floor of 0, gives the next schedule. A value at 0
+stands for any cycle up to the next one. The schedule cannot tell these apart, because every
+later admission is at least one cycle ahead. The values are 9 bits wide. A record that the
+limit lets through has T at most L - 1 cycles ahead, so a legal lead never saturates them,
+and the checker asserts it.
+
+Every value after the records of a case is the largest of a few terms, each a value of the
+schedule before or zero plus an offset of up to 12 cycles, and the offsets depend on the
+case alone. The unit works them out once for each of the 86 cases with the table's rows
+written over offsets. ``prior_case_q`` then picks, for each value, the term of each source,
+and a compare of at most six terms gives the value. The case is registered so that the
+commit port, whose kinds arrive at 30% of the period and pass through the synchronizer's
+event marking, never reaches this arithmetic.
 
 Event records are the IRQ and NMI trap records and the records after a WFI, as the
 synchronizer marks them for the trailing fence (``port_evt``), and the replaying lead's
@@ -586,18 +598,18 @@ halt and in split mode, and the limit is open in split mode.
 
 The decision for cycle c + 1 is made from the schedule after cycle c and registered, so the
 recovery sequencer merges it from registers only. We do not evaluate the choices of the
-table one by one. Each reduces to bounds on the counters, with the shift folded in. For
-example, a single load-class record that is not an event is on time exactly when, counted
-from cycle c, F ≤ L - 4, R ≤ L - 5, W ≤ L - 5 and T ≤ L (L - 1 when two records have T). A
-second load behind it needs one cycle more on each. The bounds L - k come from the latency
-alone, so only compares and gates follow the schedule. A WFI or any other record first gives
-no later cycles than a load-class record and needs no bound of its own. In a halt the
-decision comes from a fresh schedule, which allows one record always and two unless L = 8
-and the gaps are 3. The checker computes the same decision from the table directly and
-compares it with the registers.
-
-The record kinds arrive with the commit port at 30% of the period. Slot 1 is therefore placed
-behind each of the six kinds of slot 0 at once, and the kind of slot 0 picks one late.
+table one by one. Each reduces to bounds on the values after cycle c, with the shift folded
+in. For example, a single load-class record that is not an event is on time exactly when,
+counted from cycle c, F ≤ L - 4, R ≤ L - 5, W ≤ L - 5 and N ≤ L. A second load behind it
+needs one cycle more on each. The largest of some terms is within a bound exactly when each
+term is, so each bound becomes a test of every term. A term, a source plus o, is within
+L - j when the source's room, L minus its value in the cycle before, is at least o + j - 1.
+The rooms come from registers, so every case's verdict is ready early, and the kinds of this
+cycle's records only pick one of 86 verdicts. A WFI or any other record first gives no later
+cycles than a load-class record and needs no bound of its own. In a halt the decision comes
+from a fresh schedule, which allows one record always and two unless L = 8 and the gaps are 3.
+The checker computes the schedule and the decision from the table directly and compares them
+with the unit.
 
 Recovery
 --------

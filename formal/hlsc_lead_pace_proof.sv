@@ -59,10 +59,6 @@ module hlsc_lead_pace_proof
     assume (!rec_valid[1] || rec_valid[0]);
     for (int s = 0; s < 2; s++) assume (!rec_valid[s] || !rec_laf[s] || rec_kind[s] == KIND_TRAP);
     assume (latency >= LAT_W'(8) && latency <= LAT_W'(256));
-    // The unit keeps a pair bit for the shared trailing cycle, and at the ceiling the bit
-    // outlives the shift that brings a stored next down with the trail. The proof therefore
-    // leaves out a trail at the ceiling, which the lead never reaches under the contract.
-    assume (dut.sched_q.trail != '1);
   end
 
   // REFERENCE
@@ -79,11 +75,11 @@ module hlsc_lead_pace_proof
   ref_fit_t   next_fit;
 
   assign sched = '{
-          trail: ref_t'(dut.sched_q.trail),
-          next: ref_t'(dut.sched_q.trail) + ref_t'(dut.sched_q.pair),
-          read: ref_t'(dut.sched_q.read),
-          write: ref_t'(dut.sched_q.write),
-          floor: ref_t'(dut.sched_q.floor)
+          trail: ref_t'(dut.sched.trail),
+          next: ref_t'(dut.sched.next),
+          read: ref_t'(dut.sched.read),
+          write: ref_t'(dut.sched.write),
+          floor: ref_t'(dut.sched.floor)
       };
   assign restart = halting || !lockstep;
   assign first = rec_valid[0] ? place(sched, port_rec(rec_kind[0], rec_laf[0], rec_evt[0]), slow_q) :

@@ -18,11 +18,11 @@ bind hlsc_lead_pace hlsc_lead_pace_chk #(
     .last_seq     (last_seq),
     .youngest_wfi (youngest_wfi),
     .lines_seen   (lines_seen),
-    .sched_trail  (sched_q.trail),
-    .sched_next   (sched_q.trail + CNT_W'(sched_q.pair)),  // N from the shared-trail bit
-    .sched_read   (sched_q.read),
-    .sched_write  (sched_q.write),
-    .sched_floor  (sched_q.floor),
+    .sched_trail  (sched.trail),
+    .sched_next   (sched.next),
+    .sched_read   (sched.read),
+    .sched_write  (sched.write),
+    .sched_floor  (sched.floor),
     .pace_en      (pace_en),
     .pace_seq     (pace_seq)
 );
