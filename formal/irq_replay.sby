@@ -19,7 +19,7 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang hlsc_pkg.sv hlsc_cfg_if.sv hlsc_rcv_if.sv hlsc_rec_if.sv hlsc_verify_if.sv hlsc_fence_if.sv hlsc_ctl_if.sv hlsc_lead_rd_if.sv hlsc_evt_if.sv hlsc_trail_rd_if.sv hlsc_sync.sv hlsc_irq_log.sv hlsc_lead_pace.sv hlsc_irq_sync.sv hlsc_irq_sync_replay_proof.sv --top hlsc_irq_sync_replay_proof
+read_slang --unroll-limit=200000 hlsc_pkg.sv hlsc_cfg_if.sv hlsc_rcv_if.sv hlsc_rec_if.sv hlsc_verify_if.sv hlsc_fence_if.sv hlsc_ctl_if.sv hlsc_lead_rd_if.sv hlsc_evt_if.sv hlsc_trail_rd_if.sv hlsc_sync.sv hlsc_irq_log.sv hlsc_lead_pace.sv hlsc_irq_sync.sv hlsc_irq_sync_replay_proof.sv --top hlsc_irq_sync_replay_proof
 prep -flatten -top hlsc_irq_sync_replay_proof
 # Data flops without reset start at zero, so the record bits that the harness ties to
 # zero drop out. Control flops are reset in the first cycle.

@@ -28,7 +28,7 @@ fill: smtbmc yices
 wrap: smtbmc yices
 
 [script]
-read_slang hlsc_pkg.sv hlsc_cfg_if.sv hlsc_rcv_if.sv hlsc_rec_if.sv hlsc_verify_if.sv hlsc_fence_if.sv hlsc_ctl_if.sv hlsc_lead_rd_if.sv hlsc_evt_if.sv hlsc_trail_rd_if.sv hlsc_sync.sv hlsc_irq_log.sv hlsc_lead_pace.sv hlsc_irq_sync.sv hlsc_irq_sync_proof.sv --top hlsc_irq_sync_proof
+read_slang --unroll-limit=200000 hlsc_pkg.sv hlsc_cfg_if.sv hlsc_rcv_if.sv hlsc_rec_if.sv hlsc_verify_if.sv hlsc_fence_if.sv hlsc_ctl_if.sv hlsc_lead_rd_if.sv hlsc_evt_if.sv hlsc_trail_rd_if.sv hlsc_sync.sv hlsc_irq_log.sv hlsc_lead_pace.sv hlsc_irq_sync.sv hlsc_irq_sync_proof.sv --top hlsc_irq_sync_proof
 prep -flatten -top hlsc_irq_sync_proof
 # Data flops without reset start at zero, so the record bits that the harness ties to
 # zero drop out. Control flops are reset in the first cycle.

@@ -18,7 +18,7 @@ decide: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang hlsc_pkg.sv hlsc_lead_pace.sv hlsc_lead_pace_ref_pkg.sv hlsc_lead_pace_proof.sv --top hlsc_lead_pace_proof
+read_slang --unroll-limit=200000 hlsc_pkg.sv hlsc_lead_pace.sv hlsc_lead_pace_ref_pkg.sv hlsc_lead_pace_proof.sv --top hlsc_lead_pace_proof
 prep -flatten -top hlsc_lead_pace_proof
 # The decide task takes the schedule and its invariants as given, which the prove task
 # proves. Apart the two close several times faster than in one task.

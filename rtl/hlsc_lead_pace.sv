@@ -176,6 +176,16 @@ module hlsc_lead_pace
     return s;
   endfunction
 
+  typedef shape_t [CASES-1:0] shape_table_t;
+
+  function automatic shape_table_t shape_table();
+    shape_table_t shapes;
+    for (int c = 0; c < CASES; c++) shapes[c] = shape_of(c);
+    return shapes;
+  endfunction
+
+  localparam shape_table_t SHAPES = shape_table();
+
   // STATE
   // The schedule of a cycle is formed in that cycle from the schedule and the case of the
   // cycle before, both held in registers, so the kinds of the records, which arrive late with
@@ -280,7 +290,7 @@ module hlsc_lead_pace
       end
     end
     for (int c = 0; c < CASES; c++) begin
-      s = shape_of(c);
+      s = SHAPES[c];
       for (int f = 0; f < FIELDS; f++) begin
         for (int k = 0; k < SOURCES; k++) begin
           if (s[f].used[k]) pick[f][k][s[f].ofs[k]] = pick[f][k][s[f].ofs[k]] || prior_case[c];
@@ -403,7 +413,7 @@ module hlsc_lead_pace
                             e[1] ? kind_at[1] + 3'd3 : kind_at[1], replay_q);
       verdict_by_evt[e] = '0;
       for (int c = 0; c < CASES; c++) begin
-        if (case_by_evt[c]) verdict_by_evt[e] = verdict_by_evt[e] | judge(shape_of(c), fits_at);
+        if (case_by_evt[c]) verdict_by_evt[e] = verdict_by_evt[e] | judge(SHAPES[c], fits_at);
       end
     end
   end
