@@ -51,17 +51,17 @@ Synthesis does not time hold.
    * - Figure
      - Value
    * - Cells (registers)
-     - 162,710 (28,493)
+     - 165,634 (28,511)
    * - Area, cells and macros
-     - 32,291 um2
+     - 32,567 um2
    * - Register-file macros
      - 36
-   * - Worst negative slack
-     - -242.1 ps
+   * - Worst slack
+     - +4.9 ps
    * - Total negative slack
-     - -1,230.7 ps
+     - 0 ps
    * - Failing endpoints
-     - 16, all in the pace limit of the interrupt synchronizer
+     - none
 
 Each record FIFO holds its two banks in 16 macros (two rows of 128 words by four columns of
 64 bits per bank), and the load queue holds its 256 entries in four (two rows by two
@@ -81,88 +81,88 @@ pins. Paths that start in another unit are counted where they end.
      - Worst slack (ps)
      - Worst path
    * - ``u_trace_lead``
-     - 2,136
-     - 289.4
+     - 2,139
+     - 288.0
      - 0
-     - 837.7
-     - ``lead_cmt_valid`` to ``next_seq_q``
+     - 860.2
+     - ``lead_cmt_insn`` to ``rec_q``
    * - ``u_trace_trail``
-     - 2,120
-     - 287.1
+     - 2,133
+     - 286.5
      - 0
-     - 986.2
+     - 981.3
      - ``trail_cmt_insn`` to ``rec_q``
    * - ``u_fifo_lead``
-     - 11,575
-     - 6,162.8
+     - 11,539
+     - 6,178.6
      - 16
-     - 352.3
-     - lead FIFO ``stage_count_q`` to ``count_q``
+     - 461.2
+     - lead FIFO ``fetch_forward_q`` to ``stage_q``
    * - ``u_fifo_trail``
-     - 11,547
-     - 6,156.7
+     - 11,483
+     - 6,153.3
      - 16
-     - 295.0
-     - lead FIFO ``stage_count_q`` to ``count_q``
+     - 478.7
+     - lead FIFO ``fetch_forward_q`` to ``count_q``
    * - ``u_compare``
-     - 2,911
-     - 412.0
+     - 3,049
+     - 418.8
      - 0
-     - 679.1
-     - lead FIFO ``stage_count_q`` to ``fault_info_q``
+     - 786.6
+     - lead FIFO ``fetch_forward_q`` to ``fault_info_q``
    * - ``u_store_buf``
-     - 89,238
-     - 11,971.3
+     - 89,661
+     - 11,984.4
      - 0
-     - 75.5
-     - lead FIFO ``stage_count_q`` through the compare to ``ver_q``
+     - 200.1
+     - lead FIFO ``fetch_forward_q`` to ``sb_full_q``
    * - ``u_lead_port``
-     - 7,956
-     - 1,095.2
+     - 8,058
+     - 1,105.3
      - 0
-     - 229.0
-     - ``s_lead_araddr`` to the read slot's ``slot_data``
+     - 236.0
+     - ``lead_cmt_valid`` to the read slot's ``sent_mem``
    * - ``u_load_repl``
-     - 11,541
-     - 2,740.9
+     - 11,558
+     - 2,743.6
      - 4
-     - 118.2
-     - ``lead_cmt_valid`` to the trailing AR skid register
+     - 188.0
+     - ``lead_cmt_valid`` to the retained log's ``sent_q``
    * - ``u_axi_mux``
-     - 3,695
-     - 552.1
+     - 3,680
+     - 550.7
      - 0
-     - 140.0
+     - 301.2
      - ``lead_cmt_valid`` to the AR skid register
    * - ``u_irq_sync``
-     - 7,360
-     - 879.3
+     - 9,549
+     - 1,105.5
      - 0
-     - -242.1
-     - the pace limit's ``sched_q`` to ``pace_en_q``
+     - 96.7
+     - the trace input's ``rec_q`` to the replay pointer ``rptr_q``
    * - ``u_checkpoint``
-     - 6,259
-     - 926.8
+     - 6,303
+     - 929.9
      - 0
-     - 1258.7
+     - 1153.5
      - ``mode_act_q`` of the registers to ``pc_q``
    * - ``u_recovery``
-     - 1,235
-     - 152.3
+     - 1,232
+     - 152.1
      - 0
-     - 173.0
-     - ``lead_cmt_valid`` to ``fence_seq_q``
+     - 4.9
+     - the trace input's ``rec_q`` through the event walk to ``fence_en_q``
    * - ``u_fault_mgr``
-     - 1,850
-     - 216.9
+     - 1,926
+     - 219.3
      - 0
-     - 1049.4
-     - a load-queue macro's row register to ``leak_count_q``
+     - 892.5
+     - ``apb_paddr`` to ``ff_q``
    * - ``u_regs``
-     - 3,273
-     - 447.1
+     - 3,320
+     - 450.8
      - 0
-     - 775.5
+     - 793.4
      - ``s_lead_araddr`` to ``stat_stall_q``
 
 Paths fixed
@@ -197,41 +197,38 @@ Paths fixed
   70.9 ps into the recovery sequencer's fence number through the walk. The window is now
   loaded from the log flops in the cycle after the flush, a halt cycle in which no lead
   record arrives, and a register counts the entries from the match pointer to the tail.
+- ``u_irq_sync``, the pace limit of the lead fence: the schedule placed the two records of
+  a cycle one behind the other, with the second behind each kind of the first at once, and
+  then checked the next choices against L, all in one cycle from the schedule registers.
+  Two builds of that form missed the clock by 270.7 ps and 242.1 ps, on 16 endpoints. The
+  unit now forms the schedule of a cycle from the schedule and the one-hot case of the
+  cycle before, both registered, so the commit port never reaches the arithmetic, and it
+  checks each value against L by its terms, each a register plus an offset that the case
+  alone gives. Every case's verdict comes from registers, and the kinds of the records only
+  pick one. The decision of every cycle is the same as before.
+- ``u_recovery``, ``fence_seq_q``: synthesis merged the two increments of the lead's event
+  number in the synchronizer behind the select by ``lead_advance``, which comes late with
+  the commit port, and the top bit's carry then missed by 36.7 ps. Each log entry's increment
+  is now formed from the log registers.
+- The replay's idle count now depends on ``s_lead_arready``, which depends on
+  ``s_lead_araddr``. The recovery sequencer formed its halt request for the next cycle from
+  its whole next state, so a path ran from ``s_lead_araddr`` through the lead port, the
+  sequencer, the mux and the load replicator into its AR skid register (-30.4 ps). The halt
+  and drain outputs now come from the next state without the replay's end, which leads to
+  neither.
+
 
 Paths that miss
 ---------------
 
-The pace limit of the lead fence misses the clock by 242.1 ps in the whole design, on 16
-endpoints of its own registers. Every failing path starts at the schedule's registers,
-places the two records of the cycle behind each other (slot 1 behind each kind of slot 0
-at once) and ends on the next schedule or on the registered fence decision, which checks
-the next choices against L. Two builds were measured:
-
-- as first built, -270.7 ps on the write cycle of a store in slot 1, whose path ran
-  through the load-class rows of T.
-- with a store's write taken from the rows of T that a store can have, -242.1 ps on the
-  fence decision. This is the shipped RTL.
-
-The layout of the interrupt synchronizer as a unit is clean at both corners (see Layout),
-so the miss is one of synthesis with ideal wires before any repair. By synthesis's own
-estimate of the layout of the whole design, which counts that repair, the clock is met with
-40 ps to spare. The next
-step would place the second record and check the choices from terms of the registers
-alone, because the largest of a few values is at most a bound exactly when each value is.
-
-The interrupt synchronizer missed the clock by 256 ps in an earlier build, on paths from
-the replay match pointer through the log walk to the trailing outputs, and by 190.2 ps in
-another (see above). The log entries at the match pointer are prefetched into a
-three-entry window register, so the trailing side reads flops only.
-
-The closest path outside the pace limit runs from the lead FIFO through the compare into the
-store buffer's verify register, at 75.5 ps. Synthesis gives up time that a path does not
-need for area, so the slack of paths that are not the worst one moves between builds, by
-up to some 150 ps in units whose sources did not change.
+No path misses the clock. The worst runs from the trace input's records through the
+synchronizer's event walk into the recovery sequencer's fence at +4.9 ps. Synthesis gives
+up time that a path does not need for area, so the slack of paths that are not the worst
+one moves between builds, by up to some 150 ps in units whose sources did not change.
 
 Synthesis also estimates the layout of the whole design (wires, clock tree and port
-buffers). By that estimate the design keeps 40 ps on the current RTL, on a path from the
-pace limit's schedule registers into its fence decision.
+buffers). By that estimate the design keeps 24 ps on the current RTL, on a path from
+``lead_cmt_valid`` to the retained log's ``sent_q`` in the load replicator.
 
 Port-to-port paths
 ------------------
@@ -252,30 +249,30 @@ paths that remain are these. Depth counts cells, slack is that of the worst bit.
    * - ``apb_psel``, ``apb_penable``
      - ``apb_prdata``
      - 3
-     - 877.2
+     - 763.0
      - The register file answers without wait states, so the read data of the access phase
        is gated by its own select and enable. Only ``u_regs``.
    * - ``apb_psel``, ``apb_penable``
      - ``apb_pslverr``
      - 2
-     - 1019.8
+     - 997.1
      - As above.
    * - ``s_lead_araddr``
      - ``s_lead_arready``
-     - 20
-     - 217.4
+     - 17
+     - 358.9
      - A side-effecting read needs a free retained entry, and in a replay a read that
        matches its retained entry needs none, so acceptance depends on the region match and
        the replay match of the address. Only ``u_lead_port``.
    * - ``s_lead_arsize``
      - ``s_lead_arready``
-     - 13
-     - 531.5
+     - 11
+     - 629.2
      - As above, through the legality and replay match of the size. Only ``u_lead_port``.
    * - ``s_lead_arlen``
      - ``s_lead_arready``
-     - 14
-     - 501.6
+     - 12
+     - 585.8
      - As above, through the legality and replay match of the length. Only ``u_lead_port``.
    * - ``rst_n``
      - every valid and ready output, ``s_lead_bid`` and the trailing R and B payload
@@ -343,7 +340,7 @@ The other outputs carry payload (read data, state-load index and data, IDs, addr
 lengths, responses, ``wlast`` and ``rlast``). Those with a reset value are checked against it
 in reset, and after reset they may be unknown.
 
-.. list-table:: Results of ``make gls`` on the netlist of 162,710 cells of the current RTL
+.. list-table:: Results of ``make gls`` on the netlist of 165,634 cells of the current RTL
    :header-rows: 1
 
    * - Run
@@ -423,11 +420,11 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 4
      - proved
    * - ``hlsc_lead_port``
-     - 7,823
+     - 7,850
      - 1,744, 1,713
-     - 401
+     - 402
      - 0
-     - 6
+     - 3
      - proved
    * - ``hlsc_load_repl``
      - 11,341
@@ -444,11 +441,11 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 4
      - proved
    * - ``hlsc_irq_sync``
-     - 6,905
-     - 483, 483
+     - 9,027
+     - 501, 501
      - 90
      - 0
-     - 3
+     - 6
      - proved
    * - ``hlsc_checkpoint``
      - 6,133
@@ -458,7 +455,7 @@ an undecided proof, a refused input or a missing netlist fails the target.
      - 6
      - proved
    * - ``hlsc_recovery``
-     - 1,166
+     - 1,154
      - 227, 215
      - 296
      - 0
@@ -488,29 +485,29 @@ an undecided proof, a refused input or a missing netlist fails the target.
 
 Times are wall-clock times on a shared machine, with two threads for each proof. The
 register counts differ where synthesis merged registers or found them constant. The rows of
-the interrupt synchronizer and the recovery sequencer come from ``make
-equiv-synth-hlsc_irq_sync`` and ``make equiv-synth-hlsc_recovery`` on the current RTL, the
+the lead port, the interrupt synchronizer and the recovery sequencer come from ``make
+equiv-synth-<unit>`` of each on the current RTL, the
 others from one ``make equiv-synth`` over all twelve units on an earlier RTL whose other
 units are unchanged. The store
 buffer at its full size of 176 entries also proved in an earlier run, with ``make
 equiv-synth-hlsc_store_buf PNR_PARAMS_hlsc_store_buf=``, and was not proved again.
 
-``make equiv-top`` proved the whole netlist of ``make synth`` (162,710 cells) equal to the
-current RTL in 195 s and 1.9 GB, with 606 outputs, 28,611 and 28,493 registers, and 36
-macros (5,256 pins) compared.
+``make equiv-top`` proved the whole netlist of ``make synth`` (165,634 cells) equal to the
+current RTL in 838 s on a loaded machine and 1.9 GB, with 606 outputs, 28,629 and 28,511
+registers, and 36 macros (5,256 pins) compared.
 
 ``make equiv`` proved the routed netlists of all twelve units of the layout below equal to
-their RTL, and ``syn/equiv_summary.sh`` reported 12 proved. The interrupt synchronizer and
-the recovery sequencer were laid out again on the current RTL and proved with ``make
-equiv-routed-hlsc_irq_sync`` and ``make equiv-routed-hlsc_recovery``, the other ten units
-are unchanged since their proof. Each proof took 3 to 33 s,
+their RTL, and ``syn/equiv_summary.sh`` reported 12 proved. The lead port, the interrupt
+synchronizer and the recovery sequencer were laid out again on the current RTL and proved
+with ``make equiv-routed-<unit>`` of each, the other nine units are unchanged since their
+proof. Each proof took 3 to 33 s,
 the record FIFO with its 2,336 register-file pins and the load replicator with its 584
 compared at the pins.
 
 Layout
 ------
 
-The whole design has about 163,000 cells, more than one layout of the flow takes, so
+The whole design has about 166,000 cells, more than one layout of the flow takes, so
 ``make pnr`` lays it out unit by unit. Each of the twelve unit modules of the top is
 synthesized alone as the top, with the libraries and settings of ``make synth``, and its
 interfaces become flat ports, one vector for each modport member (``cfg.cfg``,
@@ -580,14 +577,14 @@ any miss, on a missing report and on a figure that it cannot read.
      - 6,403 (0)
      - 0
    * - ``hlsc_lead_port``
-     - 7,823
-     - 9,758
-     - 1240.6
-     - 278.6
-     - 36.0
-     - 732.4
-     - 8.6
-     - 10,407 (0)
+     - 7,850
+     - 9,682
+     - 1236.1
+     - 280.4
+     - 26.5
+     - 731.9
+     - 8.5
+     - 10,331 (0)
      - 0
    * - ``hlsc_load_repl``
      - 11,341
@@ -610,14 +607,14 @@ any miss, on a missing report and on a figure that it cannot read.
      - 5,591 (0)
      - 0
    * - ``hlsc_irq_sync``
-     - 6,905
-     - 7,491
-     - 873.4
-     - 109.3
-     - 46.4
-     - 642.6
-     - 10.4
-     - 7,747 (0)
+     - 9,027
+     - 9,751
+     - 1118.6
+     - 89.7
+     - 42.7
+     - 631.1
+     - 7.8
+     - 10,055 (0)
      - 0
    * - ``hlsc_checkpoint``
      - 6,133
@@ -630,14 +627,14 @@ any miss, on a missing report and on a figure that it cannot read.
      - 8,634 (0)
      - 0
    * - ``hlsc_recovery``
-     - 1,166
-     - 1,759
-     - 188.2
-     - 305.5
-     - 24.4
-     - 737.8
-     - 15.8
-     - 1,978 (0)
+     - 1,154
+     - 1,734
+     - 186.1
+     - 422.5
+     - 18.6
+     - 794.3
+     - 16.4
+     - 1,954 (0)
      - 0
    * - ``hlsc_fault_mgr``
      - 1,869
@@ -672,11 +669,13 @@ any miss, on a missing report and on a figure that it cannot read.
 
 Cells after layout include the port, hold and clock-tree buffers, and leave out fillers and
 taps. Slacks are worst slacks, and the total negative slack is 0 ps in every routed unit.
-The closest paths are setup at WC in the compare (109.3 ps) and hold at BC in the store
-buffer (5.9 ps).
+The closest paths are setup at WC in the interrupt synchronizer (89.7 ps) and hold at BC in
+the store buffer (5.9 ps).
 
-Every row comes from one ``make -j3 pnr PNR_CORES=2`` over all twelve units on the current
-RTL, which took about 12 minutes, and ``report.py`` reported every unit met. The load
+The rows of the lead port, the interrupt synchronizer and the recovery sequencer come from
+``make pnr-<unit>`` of each on the current RTL, and ``report.py`` reported each met. The
+other rows come from one ``make -j3 pnr PNR_CORES=2`` over all twelve units on an earlier
+RTL whose other units are unchanged, which took about 12 minutes. The load
 replicator keeps hold repair aimed 10 ps above zero (``HOLD_SLACK_MARGIN`` in its block of
 the layout settings), because it once missed hold at BC by 0.4 ps on an input that reaches
 the write data of a register file through hold buffers.

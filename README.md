@@ -146,15 +146,15 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Lead stall from the pace limit, load-heavy program (bursts of up to 8 loads retired two a cycle) | none | 22.7% at L = 8, 0.000% at L = 12 | `make test` (`test_pace_cost_l8`, `test_pace_cost_l12`) |
 | Detection, cycles after the compare deadline | 8 | 1 with no hold; 6 in detect-only and 7 in rollback mode behind a held lead store at WR_TIMEOUT = 6, the largest accepted value | `make test` (`test_detect_latency`, `test_order_hold_detect_detect`, `test_order_hold_detect_rollback`) |
 | Rollback, mismatch to both cores running | 150 | 42 at worst with cores that halt in 15 cycles (L = 256, 159 to 161 of 176 store entries, an event pending); 65 in a test whose cores refuse 32 read beats each in the halt, the core contract's bound; 75 by the specification's rollback table at that bound | `make test` (`test_rollback_worst`, `test_rollback_rready_bound`), `make rollbacks` |
-| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | missed: -242.1 ps with ideal wires on 16 endpoints, all in the pace limit's schedule (best of two builds, the other -270.7 ps); +40 ps by synthesis's estimate of layout; outside the pace limit the worst path keeps 75.5 ps | `make synth` |
-| Cells, area, register-file macros | none | 162,710, 32,291 um2, 36 | `make synth` |
-| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met on the current RTL (the interrupt synchronizer and the recovery sequencer laid out again on it, the other ten unchanged), no router violation; worst setup +109.3 ps (compare and interrupt synchronizer, slow corner), worst hold +5.9 ps (store buffer, fast corner) | `make pnr` |
-| Routed netlists equal to their RTL | every unit | 12 of 12 proved, the two units laid out again proved on the current RTL, register files compared at their pins | `make equiv` |
-| Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (195 s, 1.9 GB) | `make equiv-top` |
+| Setup slack at 3.0 ns, ASAP7 slow corner, before layout | 0 ps or more | +4.9 ps with ideal wires, no failing endpoint (trace input through the interrupt synchronizer to the recovery sequencer's fence); +24 ps by synthesis's estimate of layout | `make synth` |
+| Cells, area, register-file macros | none | 165,634, 32,567 um2, 36 | `make synth` |
+| Layout at 3.0 ns, slow and fast corners, unit by unit (store buffer at 80 of 176 entries) | every net routed, no router violation, no negative setup or hold slack | 12 of 12 units met on the current RTL (the interrupt synchronizer, the recovery sequencer and the lead port laid out again on it, the other nine unchanged), no router violation; worst setup +89.7 ps (interrupt synchronizer, slow corner), worst hold +5.9 ps (store buffer, fast corner) | `make pnr` |
+| Routed netlists equal to their RTL | every unit | 12 of 12 proved, the three units laid out again proved on the current RTL, register files compared at their pins | `make equiv` |
+| Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (838 s on a loaded machine, 1.9 GB) | `make equiv-top` |
 | Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
 | Line and branch coverage of the RTL | 90% | 99.8% lines, 98.5% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
-| Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16. The three pace-limit tasks added since pass when run alone: its schedule registers and its fence equal the reference schedule, proved by k-induction below the ceiling of its counters | `make formal` |
+| Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16. The three pace-limit tasks added since pass when run alone: its schedule registers and its fence equal the reference schedule, proved by k-induction | `make formal` |
 | Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The 53 top-level tests added since ran at seeds 1 and 2 on the current RTL (106 runs): 104 passed, and `test_reset_edge_cores_split` failed twice on the testbench's device-FIFO scoreboard and the model in split mode, which were mended, after which it passed at seeds 1 to 5. On the current RTL every top-level test of both blocks ran at seed 201 (234 runs): 233 passed, and `test_split_resync_slow_write` found no trailing write open at its CTRL write, a stimulus that fails the same way on the RTL before the pace limit. The 27 tests of the pace limit and of a read in the WFI's own cycle ran at seeds 1 to 3 (81 runs): one wake-read run failed on the test's own stamp of a STATUS poll, which was mended, and the six wake-read tests then passed at seeds 1 to 4 | `make sweep` |
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
@@ -221,10 +221,6 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   replay walk as its scope. The shipped log reaches 7 of its 8 entries (two events logged in
   one lead cycle just below the mask), and 8 with the wake event of a rollback flush, which
   the simulation twin checks in every cycle.
-- The pace-limit proof leaves out a trail at the ceiling of the schedule counters. There the
-  unit's pair bit survives a shift that brings a stored next down with the trail, so the unit
-  and the reference disagree there. The lead stays far below the ceiling under the core contract,
-  which `a_no_saturation` checks in simulation.
 - Layout is unit by unit, so paths between units are timed only against the port budgets of
   the constraints, and the store buffer is laid out at 80 of its 176 entries. No
   combinational port-to-port path crosses units except those from `rst_n`, which keep every
@@ -247,11 +243,13 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   every later trailing answer by ARLEN cycles, which the limit does not follow. The lead is
   also held for five cycles after every record that logs an event, which a lead taking events
   back to back pays for.
-- A lead held at its port no longer counts towards the replay idle count (DR-pace-3), but
-  no top-level test has yet run the case that needed it, two rollbacks in a row leaving 16
-  open reads and orphans so that the lead's next read is refused in the replay. Its tests
-  `test_replay_orphan_hold_l64`, `_l1000` and `_thresh1` are not yet in `dv/tests.list`
-  and have not run. `unit_recovery_replay_port_hold` covers the sequencer.
+- A replay's idle count leaves out the cycles in which a lead read waits for room in the
+  subsystem, but counts a read held behind the lead's own W beat and the write channels, so
+  a lead stuck there by its own traffic still ends the replay. Two core rules that the count
+  relies on are stated in the specification but not checked by the core monitor: a core
+  that sleeps after a WFI presents no read until it wakes, and a running core that is
+  admitted and not held retires its next record within 63 cycles, instruction fetch
+  included. The core models keep both.
 - No top-level test has a replayed device read that misses its retained entry while it
   waits on ARREADY with an event pending, because the lead must retire the read before it
   logs the event. The synchronizer's unit bench covers it.
@@ -291,19 +289,16 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
 - The core monitor numbers a read as if every record between the oldest unretired one and
   the read were a load. That is exact for the core models and is used only in messages and
   the fence check.
-- Whole-design synthesis misses 3.0 ns by 242.1 ps with ideal wires, on 16 endpoints of the
-  pace limit's schedule in the interrupt synchronizer, after two builds (-270.7 ps as first
-  built, -242.1 ps with a store's write taken off the load-class rows). Every path places the
-  two records of a cycle one behind the other and then checks the next choices against L.
-  The unit's layout meets timing at both corners, and synthesis's own estimate of the
-  whole layout keeps 40 ps. `doc/synthesis.rst` names the next change. Synthesis also moves
-  the slack of unchanged units by up to some 150 ps between builds.
+- Whole-design synthesis meets 3.0 ns with 4.9 ps to spare with ideal wires, a small
+  margin. Synthesis moves the slack of paths that are not the worst by up to some 150 ps
+  between builds, also in units whose sources did not change, so a later change elsewhere
+  can bring a path of the interrupt synchronizer's event walk back below zero.
 - The tests added for the store order, the write time-out, NMI and wake delivery, the
   cut-off after an event and resets of one edge were swept at seeds 1 and 2 only, those of
   the pace limit and of a read in the WFI's own cycle at seeds 1 to 3, and the logic BIST
   tests at chains of three cells not at all.
-- The pace limit's unit adds some 2,900 cells to the interrupt synchronizer, mostly to place
-  the second record behind every kind of the first at once. The recovery proof ties the
+- The pace limit's unit adds some 5,100 cells to the interrupt synchronizer, mostly the
+  verdicts of its 86 cases and the compares of the schedule's terms. The recovery proof ties the
   pace inputs to zero, so the merge into the lead fence is checked by the unit tests and the
   checkers, not proved.
 - Mutant M08 is killed only by the lead-path unit testbench. In the whole design no record
