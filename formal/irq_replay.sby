@@ -13,7 +13,7 @@ replay_log: mode bmc
 replay_log: depth 22
 replay_fill: mode cover
 replay_fill: depth 22
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -10,7 +10,7 @@ decide: mode prove
 decide: depth 2
 cover: mode cover
 cover: depth 12
-timeout 600
+timeout 1500
 
 [engines]
 prove: smtbmc bitwuzla

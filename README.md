@@ -212,9 +212,11 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   a core to reach the safe state with a forwarded write open.
 - The core self-test answers halts from its own memory, so the core monitor times halts only
   in the top-level tests.
-- On a machine shared with other work (load average 15 to 25 on 8 cores), the proof tasks
-  `irq_sync deliver` and `irq_replay replay_log` reached their timeouts of 1,500 s and 600 s
-  when run two at a time. Run alone they passed in 807 s and 298 s.
+- The proofs are slow on a loaded machine. In a run of every task four at a time beside
+  other work, `irq_sync deliver` took 1,069 s of its 1,500 s, `irq_replay replay_log` 587 s
+  and the pace limit's `prove` 570 s, so the replay tasks now have 1,200 s and the pace
+  limit's 1,500 s. Earlier, two at a time on a machine with a load average of 15 to 25,
+  `deliver` and `replay_log` reached their timeouts of 1,500 s and 600 s.
 - The event-log properties are bounded checks, not proofs without a bound (see the
   formal proofs row). Delivery to a replaying lead is checked only to 16 cycles, below the
   depth of a double pointer wrap before a rollback, and that check takes the unit's own
