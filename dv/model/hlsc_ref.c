@@ -512,7 +512,6 @@ static struct {
 
   /* Per-cycle levels of the lead slave */
   int l_arvalid, l_arready, l_awvalid, l_awready, l_wvalid, l_wready, l_rvalid, l_bvalid;
-  int l_ar_waiting;          /* lead ARVALID high without a handshake in the cycle before */
   int t_rvalid;
   int t_arvalid, t_arready;  /* trailing AR levels */
   int t_write_shown;         /* trailing AWVALID or WVALID high */
@@ -3612,15 +3611,14 @@ static void trail_write_channels(void) {
   }
 }
 
-/* A replayed side-effecting read is matched in the first cycle it is presented, and a
-   miss ends the replay there, so the lead fence is open from the next cycle */
+/* A replayed read is matched in every cycle in which it is presented and side-effecting,
+   so one that a region change makes side-effecting while it waits is matched from that
+   cycle. A miss ends the replay there, so the lead fence is open from the next cycle. */
 static void replay_match_presented(void) {
   obs_t *o = &now_obs.s_ar_shown[0];
   uint32_t addr = (uint32_t)o->b;
-  int first = o->valid && !m.l_ar_waiting;
   retained_t *k;
-  m.l_ar_waiting = o->valid && !now_obs.s_ar[0].valid;
-  if (!first || !m.replay || in_halt() || m.retained_next >= m.retained_count) return;
+  if (!o->valid || !m.replay || in_halt() || m.retained_next >= m.retained_count) return;
   if (o->c != 0 || !aligned(addr, o->d) || !region_hit(addr)) return;
   k = &m.retained[m.retained_next];
   if (k->addr == addr && k->size == o->d && k->len == o->c) return;
