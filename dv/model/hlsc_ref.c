@@ -2178,6 +2178,13 @@ static struct {
 
 /* HALTS */
 static void build_retained(void) {
+  /* Entries that a replay still running at the halt had not reached were sent before an
+     earlier halt, and they follow the ones it matched */
+  retained_t pending[SE_ENTRIES * 4];
+  int pending_count = 0;
+  int cut = 0;
+  if (m.replay)
+    for (int i = m.retained_next; i < m.retained_count; i++) pending[pending_count++] = m.retained[i];
   m.retained_count = 0;
   m.retained_next = 0;
   for (int64_t q = m.lq_head; q < m.lq_tail; q++) {
@@ -2188,8 +2195,11 @@ static void build_retained(void) {
     r = &m.rd[e->lead_read % RD_RING];
     /* A read the replay answered from its entry went out once before; any other counts
        as sent only when it was offered on the master before the halt rose */
-    if (!r->from_retained && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) break;
-    if (m.retained_count >= (int)(sizeof m.retained / sizeof m.retained[0])) break;
+    if ((!r->from_retained && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) ||
+        m.retained_count >= (int)(sizeof m.retained / sizeof m.retained[0])) {
+      cut = 1;
+      break;
+    }
     k = &m.retained[m.retained_count++];
     memset(k, 0, sizeof *k);
     k->addr = e->addr;
@@ -2208,6 +2218,9 @@ static void build_retained(void) {
       k->resp = r->real_resp;
     }
   }
+  for (int i = 0; i < pending_count && !cut &&
+                  m.retained_count < (int)(sizeof m.retained / sizeof m.retained[0]); i++)
+    m.retained[m.retained_count++] = pending[i];
 }
 
 /* Trailing writes open at the port at the end of the last cycle, from the first cycle AW
