@@ -472,6 +472,8 @@ static struct {
   int prev_lead_nmi;
   int prev_trail_nmi;
   int64_t replay_end_at;
+  int64_t idle_end_at;       /* 64th cycle of an end by the idle count */
+  uint16_t idle_end_fence;   /* where the event it dropped held the lead fence */
   int prev_fault_irq_expected;
   int64_t nmi_taken_last;
   int64_t lead_nmi_traps;
@@ -2718,8 +2720,9 @@ static void check_lead_fence(void) {
           (long long)(m.cycle - m.evt_record_cycle));
   if (!m.fence_en[0]) return;
   /* STATUS.REPLAY stays high for a cycle after the 64th cycle without progress, and in
-     that cycle the lead fence can still stand at S + 1 of step 2 */
+     that cycle the lead fence can still stand at S + 1 of step 2, or at S of step 1 */
   if (m.cycle <= m.replay_end_at + 1 && m.fence_seq[0] == one_more) return;
+  if (m.cycle == m.idle_end_at + 1 && m.fence_seq[0] == m.idle_end_fence) return;
 
   /* Only the pace limit lets one more record through, and the other limits take the
      earlier number */
@@ -3070,6 +3073,7 @@ static void model_reset(void) {
   for (int i = 0; i < REG_HIST; i++) reg_hist_cycle[i] = -1;
   m.halt.rise = -1000;
   m.replay_end_at = -1000;
+  m.idle_end_at = -1000;
   m.halt_fall_at = -1000;
   pace_restart(&m.pace[0]);
   pace_restart(&m.pace[1]);
@@ -3890,7 +3894,13 @@ void hlsc_ref_end(int64_t cycle) {
       m.replay_idle++;
     else
       m.replay_idle = 0;
-    if (m.replay_idle >= 64) replay_end(1, "lead held 64 cycles by an event");
+    if (m.replay_idle >= 64) {
+      uint32_t lines;
+      int nmi;
+      delivery_expect(held, 1, &m.idle_end_fence, &lines, &nmi);
+      m.idle_end_at = m.cycle;
+      replay_end(1, "lead held 64 cycles by an event");
+    }
   } else {
     m.replay_idle = 0;
   }
