@@ -209,6 +209,12 @@ package hlsc_tb_pkg;
       return value;
     endfunction
 
+    // The next values went to device reads whose answers were discarded, so no core sees them
+    function void fifo_discarded(int unsigned count);
+      fifo_max  = fifo_next() + count - 1;
+      fifo_seen = 1'b1;
+    endfunction
+
     function void check_fifo_once(longint fifo_pops);
       longint seen;
       seen = longint'(fifo_next() - 32'hF1F0_0000);

@@ -303,6 +303,7 @@ module hlsc_tb_test
 `include "hlsc_tb_tests_wake_read.svh"
 `include "hlsc_tb_tests_port_hold.svh"
 `include "hlsc_tb_tests_orphan.svh"
+`include "hlsc_tb_tests_replay_wait.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -1262,6 +1262,7 @@
         if (!found) run_wake_read_test(name, found);
         if (!found) run_port_hold_test(name, found);
         if (!found) run_orphan_test(name, found);
+        if (!found) run_replay_wait_test(name, found);
         if (!found) $fatal(1, "unknown test %s", name);
       end
     endcase
