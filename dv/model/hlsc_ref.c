@@ -472,6 +472,8 @@ static struct {
   int prev_lead_nmi;
   int prev_trail_nmi;
   int64_t replay_end_at;
+  int64_t idle_end_at;       /* 64th cycle of an end by the idle count */
+  uint16_t idle_end_fence;   /* where the event it dropped held the lead fence */
   int prev_fault_irq_expected;
   int64_t nmi_taken_last;
   int64_t lead_nmi_traps;
@@ -512,7 +514,6 @@ static struct {
 
   /* Per-cycle levels of the lead slave */
   int l_arvalid, l_arready, l_awvalid, l_awready, l_wvalid, l_wready, l_rvalid, l_bvalid;
-  int l_ar_waiting;          /* lead ARVALID high without a handshake in the cycle before */
   int t_rvalid;
   int t_arvalid, t_arready;  /* trailing AR levels */
   int t_write_shown;         /* trailing AWVALID or WVALID high */
@@ -2179,6 +2180,13 @@ static struct {
 
 /* HALTS */
 static void build_retained(void) {
+  /* Entries that a replay still running at the halt had not reached were sent before an
+     earlier halt, and they follow the ones it matched */
+  retained_t pending[SE_ENTRIES * 4];
+  int pending_count = 0;
+  int cut = 0;
+  if (m.replay)
+    for (int i = m.retained_next; i < m.retained_count; i++) pending[pending_count++] = m.retained[i];
   m.retained_count = 0;
   m.retained_next = 0;
   for (int64_t q = m.lq_head; q < m.lq_tail; q++) {
@@ -2189,8 +2197,11 @@ static void build_retained(void) {
     r = &m.rd[e->lead_read % RD_RING];
     /* A read the replay answered from its entry went out once before; any other counts
        as sent only when it was offered on the master before the halt rose */
-    if (!r->from_retained && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) break;
-    if (m.retained_count >= (int)(sizeof m.retained / sizeof m.retained[0])) break;
+    if ((!r->from_retained && (r->first_valid < 0 || r->first_valid >= m.halt.rise)) ||
+        m.retained_count >= (int)(sizeof m.retained / sizeof m.retained[0])) {
+      cut = 1;
+      break;
+    }
     k = &m.retained[m.retained_count++];
     memset(k, 0, sizeof *k);
     k->addr = e->addr;
@@ -2209,6 +2220,9 @@ static void build_retained(void) {
       k->resp = r->real_resp;
     }
   }
+  for (int i = 0; i < pending_count && !cut &&
+                  m.retained_count < (int)(sizeof m.retained / sizeof m.retained[0]); i++)
+    m.retained[m.retained_count++] = pending[i];
 }
 
 /* Trailing writes open at the port at the end of the last cycle, from the first cycle AW
@@ -2706,8 +2720,9 @@ static void check_lead_fence(void) {
           (long long)(m.cycle - m.evt_record_cycle));
   if (!m.fence_en[0]) return;
   /* STATUS.REPLAY stays high for a cycle after the 64th cycle without progress, and in
-     that cycle the lead fence can still stand at S + 1 of step 2 */
+     that cycle the lead fence can still stand at S + 1 of step 2, or at S of step 1 */
   if (m.cycle <= m.replay_end_at + 1 && m.fence_seq[0] == one_more) return;
+  if (m.cycle == m.idle_end_at + 1 && m.fence_seq[0] == m.idle_end_fence) return;
 
   /* Only the pace limit lets one more record through, and the other limits take the
      earlier number */
@@ -3058,6 +3073,7 @@ static void model_reset(void) {
   for (int i = 0; i < REG_HIST; i++) reg_hist_cycle[i] = -1;
   m.halt.rise = -1000;
   m.replay_end_at = -1000;
+  m.idle_end_at = -1000;
   m.halt_fall_at = -1000;
   pace_restart(&m.pace[0]);
   pace_restart(&m.pace[1]);
@@ -3612,15 +3628,14 @@ static void trail_write_channels(void) {
   }
 }
 
-/* A replayed side-effecting read is matched in the first cycle it is presented, and a
-   miss ends the replay there, so the lead fence is open from the next cycle */
+/* A replayed read is matched in every cycle in which it is presented and side-effecting,
+   so one that a region change makes side-effecting while it waits is matched from that
+   cycle. A miss ends the replay there, so the lead fence is open from the next cycle. */
 static void replay_match_presented(void) {
   obs_t *o = &now_obs.s_ar_shown[0];
   uint32_t addr = (uint32_t)o->b;
-  int first = o->valid && !m.l_ar_waiting;
   retained_t *k;
-  m.l_ar_waiting = o->valid && !now_obs.s_ar[0].valid;
-  if (!first || !m.replay || in_halt() || m.retained_next >= m.retained_count) return;
+  if (!o->valid || !m.replay || in_halt() || m.retained_next >= m.retained_count) return;
   if (o->c != 0 || !aligned(addr, o->d) || !region_hit(addr)) return;
   k = &m.retained[m.retained_next];
   if (k->addr == addr && k->size == o->d && k->len == o->c) return;
@@ -3879,7 +3894,13 @@ void hlsc_ref_end(int64_t cycle) {
       m.replay_idle++;
     else
       m.replay_idle = 0;
-    if (m.replay_idle >= 64) replay_end(1, "lead held 64 cycles by an event");
+    if (m.replay_idle >= 64) {
+      uint32_t lines;
+      int nmi;
+      delivery_expect(held, 1, &m.idle_end_fence, &lines, &nmi);
+      m.idle_end_at = m.cycle;
+      replay_end(1, "lead held 64 cycles by an event");
+    }
   } else {
     m.replay_idle = 0;
   }
