@@ -1071,7 +1071,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        which it is presented and side-effecting, so from the region's first cycle it misses
        the next kept entry and ends the replay.
      - ``test_replay_region_wait``
-     - see the test list
+     - passes
    * - DR-idle-2
      - With every port hold left out of the count, a lead that breaks the contract and
        keeps a W beat ahead of its AW, or leaves four responses waiting for BREADY, holds
@@ -1082,7 +1082,7 @@ assertion runs in every test and whose macro mapping ``make synth`` shows.
        beat and the write channels count, because a lead that keeps the contract is held
        there for a few cycles.
      - ``test_replay_w_without_aw``
-     - see the test list
+     - passes
    * - DR-idle-3
      - A lead that retires a WFI, presents the next read in the same cycle and then sleeps
        freezes the wake event's lines at that cycle. A later line wakes it, the trailing

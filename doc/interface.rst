@@ -1655,7 +1655,7 @@ completes the end:
      - its lead cycle
      - 3
    * - a read that misses its retained entry
-     - the first cycle it is presented
+     - the first cycle it is presented and side-effecting
      - 3
    * - the 64th counted cycle at an event
      - that cycle

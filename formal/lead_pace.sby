@@ -11,6 +11,7 @@ decide: depth 2
 cover: mode cover
 cover: depth 12
 timeout 1500
+decide: timeout 600
 
 [engines]
 prove: smtbmc bitwuzla

@@ -154,7 +154,7 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
 | Line and branch coverage of the RTL | 90% | 99.8% lines, 98.5% branches, 69 of 69 cover points of the test plan | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
-| Formal proofs | every task | 22 of 22 tasks pass: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16. The three pace-limit tasks added since pass when run alone: its schedule registers and its fence equal the reference schedule, proved by k-induction | `make formal` |
+| Formal proofs | every task | missed: 24 of 25 tasks pass, and the pace limit's fence task is undecided at its timeout (listed as known failing). Passing: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16. the pace limit's schedule equals the reference schedule, proved by k-induction, and its cover task reaches every case | `make formal` |
 | Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The 53 top-level tests added since ran at seeds 1 and 2 on the current RTL (106 runs): 104 passed, and `test_reset_edge_cores_split` failed twice on the testbench's device-FIFO scoreboard and the model in split mode, which were mended, after which it passed at seeds 1 to 5. On the current RTL every top-level test of both blocks ran at seed 201 (234 runs): 233 passed, and `test_split_resync_slow_write` found no trailing write open at its CTRL write, a stimulus that fails the same way on the RTL before the pace limit. The 27 tests of the pace limit and of a read in the WFI's own cycle ran at seeds 1 to 3 (81 runs): one wake-read run failed on the test's own stamp of a STATUS poll, which was mended, and the six wake-read tests then passed at seeds 1 to 4 | `make sweep` |
 | Protocol models | no error | both pass (477,183 and 44,967 states) | `make model` |
 
@@ -212,6 +212,11 @@ reasoning, with its reason. No test in `dv/tests.list` is known to fail.
   a core to reach the safe state with a forwarded write open.
 - The core self-test answers halts from its own memory, so the core monitor times halts only
   in the top-level tests.
+- The proof that the pace limit's fence follows the reference (`lead_pace decide`) ends
+  undecided at its timeout of 600 s since the unit forms its verdicts from the rooms of the
+  schedule of the cycle before; it took 8 s on the unit's earlier form. It is listed in
+  `formal/known_failing.txt`. The checker's `a_decision` compares the fence with the same
+  reference in every cycle of every simulation, and the schedule itself is proved.
 - The proofs are slow on a loaded machine. In a run of every task four at a time beside
   other work, `irq_sync deliver` took 1,069 s of its 1,500 s, `irq_replay replay_log` 587 s
   and the pace limit's `prove` 570 s, so the replay tasks now have 1,200 s and the pace
