@@ -116,7 +116,7 @@ file lists, specification and tests, and it can be used without the subsystem.
 | `make synth-lbist`, `make pnr-lbist`, `make equiv-lbist`, `make gls-lbist` | The logic BIST's synthesis, layout at both corners, routed-netlist equivalence, and gate-level runs with the reset check from an unknown state, outside CI |
 
 `.ci/run` installs what it needs and runs `make ci`, which took 15 minutes (871 s) on 8 cores
-for both blocks, with every step under one jobserver. The
+for both blocks on the RTL before the current one, with every step under one jobserver. The
 tools behind each step, and their versions, are listed in `tools/README.rst`.
 
 Layout: `rtl/` (units, interfaces, package, file lists, checkers in `rtl/chk/`), `syn/`
@@ -152,7 +152,7 @@ are the customer's, and the logic BIST's are the figures of its plan.
 | Routed netlists equal to their RTL | every unit | 12 of 12 proved, the three units laid out again proved on the current RTL, register files compared at their pins | `make equiv` |
 | Whole synthesized netlist equal to the RTL | pass | proved on the current RTL (838 s on a loaded machine, 1.9 GB) | `make equiv-top` |
 | Gate-level runs of the synthesized netlist | pass | smoke, rollback and register tests and the reset check from an unknown state passed on the netlist of the current RTL | `make gls` |
-| Line and branch coverage of the RTL | 90% | 99.8% lines, 98.5% branches, 69 of 69 cover points of the test plan | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.8% lines, 98.5% branches, 69 of 69 cover points of the test plan, on the RTL before the current one (not measured again) | `make coverage` |
 | Mutants killed | every row | 30 of 30 killed | `make mutants` |
 | Formal proofs | every task | missed: 24 of 25 tasks pass, and the pace limit's fence task is undecided at its timeout (listed as known failing). Passing: store buffer (5 entries), record FIFO (4 RAM words), load queue (4 entries) and retained reads (4 entries) proved by k-induction; recovery (halt requests 2 cycles after the fault and falling within 42 cycles of it with cores halted in 16, within 74 with 48, every rollback request taken, also in the first cycle of a resync halt, and a split-mode resync halt only with no trailing read or write open) and fault manager proved without a bound; event log (4 entries) checked to a bound: no overflow, at most 3 entries to 24 cycles and at most 4 across one rollback to 22 (the wake event of the flush taking the last), the flush wake event exactly when it is owed, trailing delivery to 21 cycles through a double pointer wrap, delivery to a replaying lead to 16. the pace limit's schedule equals the reference schedule, proved by k-induction, and its cover task reaches every case | `make formal` |
 | Seed sweep, every top-level test at other seeds | none | 214 runs on the release 1.0 RTL (all 97 tests at seeds 101 and 102, and 20 runs again at seeds 103 and 105): 3 failures, each a stimulus that did not reach its corner. With that stimulus steered, the three tests pass at seeds 101 to 105 (15 runs). The 53 top-level tests added since ran at seeds 1 and 2 on the current RTL (106 runs): 104 passed, and `test_reset_edge_cores_split` failed twice on the testbench's device-FIFO scoreboard and the model in split mode, which were mended, after which it passed at seeds 1 to 5. On the current RTL every top-level test of both blocks ran at seed 201 (234 runs): 233 passed, and `test_split_resync_slow_write` found no trailing write open at its CTRL write, a stimulus that fails the same way on the RTL before the pace limit. The 27 tests of the pace limit and of a read in the WFI's own cycle ran at seeds 1 to 3 (81 runs): one wake-read run failed on the test's own stamp of a STATUS poll, which was mended, and the six wake-read tests then passed at seeds 1 to 4 | `make sweep` |
